@@ -474,4 +474,23 @@ stn_fifo            synchronous FIFO with valid/ready on both sides
 stn_reset_sync      two-flop reset synchronizer, asynchronous assert
 stn_rcp_rom         the reciprocal table, a generated constant table
 stn_recip           NORM and RCP around the table
+stn_lut_interp      17-knot table with linear interpolation
+stn_ratio           the RATIO product and shift
 =================== ===========================================================================
+
+The arithmetic cells have no reset and a fixed latency, given in the include
+file:
+
+- ``stn_lut_interp #(ENTRY_W, OUT_W, ROUND_SHIFT)``: ports ``clk``,
+  ``table_in`` (17 x ENTRY_W, knot k at [k·ENTRY_W +: ENTRY_W]), ``index``
+  (12 bits, k = index[11:8], f = index[7:0]) and ``value`` (OUT_W bits)
+  = (256·T[k] + (T[k+1] − T[k])·f + 2^(ROUND_SHIFT−1)) >> ROUND_SHIFT, after
+  LUT_LAT clocks. SIGMA uses (12, 12, 8) before its clamp, the range weight
+  (8, 12, 4) and alpha (8, 8, 8) with knot 16 tied to zero. Saturation at
+  index 4096 is left to the caller.
+- ``stn_recip #(IN_W)``: ports ``clk``, ``x`` (IN_W bits, x > 0), ``rcp``
+  (18 bits, RCP(NORM(x))) and ``msb`` (MSB_W bits, msb(x)), after RECIP_LAT
+  clocks.
+- ``stn_ratio``: ports ``clk``, ``d`` (12 bits), ``rcp`` (18 bits), ``msb``
+  (MSB_W bits) and ``v`` (RATIO_W bits) = (d·rcp + 2^(msb+2)) >> (msb+3),
+  after RATIO_LAT clocks.

@@ -48,7 +48,12 @@ localparam RPROXY_ROWS  = 2 * SEARCH_RANGE + 4;
 localparam WIN_ROWS     = 5;
 localparam WIN_COLS     = PPC + 8;
 localparam WIN_W        = WIN_ROWS * WIN_COLS * PIX_W;
-localparam SNR_LAT      = 16;                       // stn_snr input to output, clocks
+localparam SNR_LAT      = 24;                       // stn_snr input to output, clocks
+localparam LUT_LAT      = 2;                        // stn_lut_interp
+localparam RECIP_LAT    = 3;                        // stn_recip
+localparam RATIO_LAT    = 2;                        // stn_ratio
+localparam RATIO_W      = 23;
+localparam MSB_W        = 5;
 
 // LOOKUP TABLES
 localparam SPATIAL_N    = 25;
