@@ -1,0 +1,49 @@
+# Stancha-TNR build targets. Tool-specific recipes live in tools/flow.mk.
+
+ROOT      := $(abspath .)
+BUILD     := $(ROOT)/build
+RTL_LIST  := rtl/stn_top.f
+MACROS    := $(wildcard dv/macros/*.v)
+PYTHON    ?= python3
+
+# Shipped builds: name and parameter overrides
+BUILDS    := default ppc2 width256 width8192 reads2 reads16 range1 range3
+P_default   :=
+P_ppc2      := PIXELS_PER_CLOCK=2
+P_width256  := MAX_WIDTH=256 MAX_HEIGHT=256
+P_width8192 := MAX_WIDTH=8192
+P_reads2    := MAX_READS=2
+P_reads16   := MAX_READS=16
+P_range1    := SEARCH_RANGE=1
+P_range3    := SEARCH_RANGE=3
+
+.PHONY: all lint lint-verilator lint-slang test elab synth mutants clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for b in $(BUILDS); do \
+	  params=""; for p in $$(make -s --no-print-directory print-params B=$$b); do params="$$params -G$$p"; done; \
+	  echo "verilator lint: $$b"; \
+	  verilator --lint-only -Wall -Irtl/include rtl/stn_lint.vlt -f $(RTL_LIST) $(MACROS) --top-module stn_top $$params; \
+	done
+
+lint-slang:
+	@set -e; for b in $(BUILDS); do \
+	  params=""; for p in $$(make -s --no-print-directory print-params B=$$b); do params="$$params -G $$p"; done; \
+	  echo "slang lint: $$b"; \
+	  slang -q -Irtl/include -f $(RTL_LIST) $(MACROS) --top stn_top $$params; \
+	done
+
+print-params:
+	@echo $(P_$(B))
+
+test:
+	$(PYTHON) dv/run_tests.py --list dv/tests/ci.txt
+
+include tools/flow.mk
+
+clean:
+	rm -rf $(BUILD)

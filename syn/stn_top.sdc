@@ -1,0 +1,19 @@
+# Stancha-TNR timing constraints, times in picoseconds
+set period 3000.0
+create_clock -name clk -period $period [get_ports clk]
+set_clock_uncertainty 50.0 [get_clocks clk]
+
+# I/O budget: a fifth of the period is taken outside the block at most, and
+# the hold-side minimum assumes a registered neighbour with a short clock-to-q.
+set data_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay  -max 600.0 -clock clk $data_inputs
+set_input_delay  -min 50.0  -clock clk $data_inputs
+set_output_delay -max 600.0 -clock clk [all_outputs]
+set_output_delay -min 50.0  -clock clk [all_outputs]
+
+# The reset input only feeds the two-flop synchronizer's asynchronous clears,
+# so it has no timing relation to the clock.
+set_false_path -from [get_ports rst_n]
+
+set_load 2.0 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
