@@ -1,0 +1,30 @@
+# Synthesis of stn_top for ASAP7 at the slow corner.
+# Environment: STN_LIBS (Liberty files, macros last), STN_OUT (output folder), STN_ROOT (repository).
+set root $::env(STN_ROOT)
+set out  $::env(STN_OUT)
+file mkdir $out
+
+foreach lib $::env(STN_LIBS) {
+    read_liberty $lib
+}
+set sources {}
+set list_file [open $root/rtl/stn_top.f]
+foreach line [split [read $list_file] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "+*" $line]} {
+        continue
+    }
+    lappend sources $root/$line
+}
+close $list_file
+read_rtl -top stn_top -include $root/rtl/include {*}$sources
+read_sdc $root/syn/stn_top.sdc
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_thread_count [exec nproc]
+synthesize
+report_results > $out/results.rpt
+report_checks -path_count 20 -format end > $out/paths_end.rpt
+report_checks -path_count 5 > $out/paths_full.rpt
+report_cell_usage > $out/cells.rpt
+report_memories > $out/memories.rpt
+write_netlist $out/stn_top.v
