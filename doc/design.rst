@@ -202,7 +202,7 @@ Block (k, j) covers proxy rows 4k to min(4k+3, H/2−1) and proxy columns 4j to
 min(4j+3, W/2−1), the Bayer pixels 8k..8k+7 by 8j..8j+7 clipped to the frame.
 
 For each candidate (dy, dx) in −R..R, the SAD is the sum over the block's
-proxy pixels of |P(y, x) − Q(y + dy, x + dx)|, with Q the reference proxy. A
+proxy pixels of ``|P(y, x) − Q(y + dy, x + dx)|``, with Q the reference proxy. A
 candidate is excluded when the displaced block leaves the frame:
 4j + dx < 0, min(4j+3, W/2−1) + dx > W/2 − 1, 4k + dy < 0 or
 min(4k+3, H/2−1) + dy > H/2 − 1. The zero vector is never excluded.

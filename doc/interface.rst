@@ -184,7 +184,7 @@ Offset      Register               S    Reset        Fields
 0x058       STAT_SAD_MEAN               0            floor(sum / count), zero when count is zero
 0x100+4i    SPATIAL_W[i], i < 25   S    0            [7:0] weight of tap (dy, dx), i = 5(dy/2 + 2) + (dx/2 + 2)
 0x180+4k    NOISE[k], k < 17       S    0            [11:0] sigma at level 256k, unsigned 8.4 DN
-0x200+4k    RANGE[k], k < 17       S    0            [7:0] range weight at |d| / sigma = k / 4
+0x200+4k    RANGE[k], k < 17       S    0            [7:0] range weight at a difference of k/4 sigma
 0x280+4k    MOTION_LUT[k], k < 16  S    0            [7:0] reference weight / 256 at point k
 =========== ====================== ==== ============ ==============================================
 

@@ -1,0 +1,63 @@
+Design review
+=============
+
+The architecture plan was reviewed twice before the RTL was written, each time
+by reviewers who had only the requirements and the plan and who worked
+concrete cases through it. Every finding below was checked against the plan,
+and the design specification carries the fix. The last column names the test
+or run in this repository that covers the case.
+
+First review
+------------
+
+==== ========================================================= ======== ========================================================== ==========================================
+#    Failing case                                              Severity Fix                                                        Covered by
+==== ========================================================= ======== ========================================================== ==========================================
+R1   One write-completion count serves two frames, so the      high     Per buffer, the sequence number of the frame that last     multi_frame_motion, throughput_target;
+     fetch of frame n's last rows waits on frame n+1's count            started writing it and its completed rows; a read of row   read-after-write assertion in
+     and the block hangs.                                               q checks the buffer that the previous frame wrote.         stn_top_chk
+R2   The MC window of a block with dx = −4 spans two entries   medium   The band fetches a block's entries one block ahead into    edge_vectors; stn_band unit test
+     of one single-port row RAM in one clock.                           a two-entry buffer.
+R3   Mirrored spatial taps at rows 0, 1, H−2 and H−1 name the  medium   Each distinct row is read once and the mirror is a tap     small_frames; stn_band unit test;
+     same row twice.                                                    select after the RAM.                                      one-access assertion in stn_band_chk
+R4   The write-after-read argument named the wrong frame.      low      Argument restated (design specification, Writeback and     write-after-read assertion in
+                                                                        fetch).                                                    stn_top_chk
+R5   The variance target's alpha is the current-frame weight   low      Target wording kept, tested with a blend weight of 1 − a.  variance_target
+     while the blend's alpha weights the reference.
+R6   A long line's drop swallows the next frame's ``tuser``.   high     ``tuser`` ends any drop and starts a frame.                long_line_last_row
+R7   Rows padded by an ingress error are used as a good        high     Bad rows recorded per row and buffer; the next frame       reset_mid_frame_source_running,
+     reference by the next frame.                                       treats them as poisoned.                                   short_line, early_sof
+R8   An illegal-geometry frame takes a context that never      high     An illegal frame takes no context and no frame number;     illegal_geometry_twice
+     closes, and two of them hang the block.                            the next legal frame is spatial-only.
+R9   A geometry or phase change waits for an empty pipeline    high     Reference validity decided when the frame's first beat is  geometry_change, bayer_phase_change
+     that the speculative prefetch never lets empty.                    presented; speculative fetch stopped, then flushed.
+R10  Mean best SAD divides by zero on a frame without search.  low      Reported as zero.                                          stats_first_frame
+R11  On a static noisy scene the strict minimum-SAD search     high     Programmable zero-vector bias and a forced-zero bit.       variance_target
+     follows the noise and the variance misses its target.
+R12  Stepped range and motion tables jump between fixed and    high     Both tables interpolated, the motion table ramps to zero;  accuracy_target
+     floating point by whole steps.                                     accuracy measured one frame at a time.
+R13  Test builds with 16 outstanding reads break the           low      Each build asserts its own MAX_READS.                      outstanding-read assertion in stn_top_chk,
+     invariant of 8.                                                                                                               builds reads2 and reads16
+R14  The proxy pair read of row s collides with its write.     low      Row s is paired with row s − 1 from the ring while row s   one-access assertion in stn_band_chk
+                                                                        is written.
+==== ========================================================= ======== ========================================================== ==========================================
+
+Second review
+-------------
+
+==== ========================================================= ======== ========================================================== ==========================================
+#    Failing case                                              Severity Fix                                                        Covered by
+==== ========================================================= ======== ========================================================== ==========================================
+S1   A changed reference base address keeps the reference      high     A change of either base address is a reconfiguration,      base_address_change
+     valid, so memory the previous frame never wrote is                 like a geometry change.
+     blended.
+S2   With slow input, output rows run ahead of the fixed line  high     Output row r waits for min(r + 10, H) complete input rows  slow_input
+     delay and the window read meets the pair read in one             of its frame.
+     row RAM.
+S3   Reference validity and the frame's settings are sampled   medium   One snapshot, taken when the first beat is presented,      sof_snapshot_wait
+     at different times.                                                serves every check and the frame context.
+S4   The bad-row range grows after its rows were fetched, so   high     One bad bit per row and buffer, final when the row's       bad_rows_per_row
+     the output depends on memory latency.                              write responses are in and read when its fetch starts.
+S5   Zero padding of a short line leaks through the spatial    medium   An input row's flag marks output rows r − 4 to r + 4       flagged_row_footprint
+     filter into rows kept as good reference.                           flagged.
+==== ========================================================= ======== ========================================================== ==========================================
