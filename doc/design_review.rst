@@ -52,7 +52,7 @@ S1   A changed reference base address keeps the reference      high     A change
      valid, so memory the previous frame never wrote is                 like a geometry change.
      blended.
 S2   With slow input, output rows run ahead of the fixed line  high     Output row r waits for min(r + 10, H) complete input rows  slow_input
-     delay and the window read meets the pair read in one             of its frame.
+     delay and the window read meets the pair read in one               of its frame.
      row RAM.
 S3   Reference validity and the frame's settings are sampled   medium   One snapshot, taken when the first beat is presented,      sof_snapshot_wait
      at different times.                                                serves every check and the frame context.
