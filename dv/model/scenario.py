@@ -1,0 +1,218 @@
+import zlib
+
+import numpy as np
+
+import stn_model as m
+
+DEFAULT_PLUSARGS = {
+    "rd_lat_min": 50, "rd_lat_max": 300, "wr_stall_pct": 30, "aw_stall_pct": 0,
+    "b_lat_min": 1, "b_lat_max": 20, "sink_stall_pct": 0, "src_seed": 1, "mem_seed": 2,
+    "sink_seed": 3, "watchdog": 200000,
+}
+
+BASE0 = 0x00010000
+BASE1 = 0x00080000
+
+
+# REGISTER PROFILES
+
+def noise_knots(read_noise=2.0, gain=0.25):
+    levels = 256.0 * np.arange(m.NOISE_N)
+    sigma = np.sqrt(read_noise ** 2 + gain * levels)
+    return [int(v) for v in np.clip(np.round(16 * sigma), 0, 4095)]
+
+
+def flat_noise_knots(sigma_dn):
+    return [int(round(16 * sigma_dn))] * m.NOISE_N
+
+
+def range_knots(spread=1.5):
+    u = np.arange(m.RANGE_N) / 4.0
+    return [int(v) for v in np.round(255 * np.exp(-u * u / (2 * spread * spread)))]
+
+
+def spatial_weights(spread=3.0):
+    weights = []
+    for i in range(-2, 3):
+        for j in range(-2, 3):
+            distance = (2 * i) ** 2 + (2 * j) ** 2
+            weights.append(int(round(255 * np.exp(-distance / (2 * spread * spread)))))
+    return weights
+
+
+def motion_knots(peak=192, span=6.0):
+    k = np.arange(m.MOTION_N)
+    return [int(v) for v in np.round(peak * np.clip(1 - k / span, 0, 1))]
+
+
+def default_profile():
+    return {
+        "spatial_w": spatial_weights(),
+        "noise": noise_knots(),
+        "range": range_knots(),
+        "motion": motion_knots(),
+    }
+
+
+# SCENES
+
+class Scenes:
+    def __init__(self, rng):
+        self.rng = rng
+
+    def texture(self, height, width, mean=2048, amplitude=900, smooth=2):
+        field = self.rng.standard_normal((height + 8 * smooth, width + 8 * smooth))
+        kernel = np.exp(-np.arange(-3 * smooth, 3 * smooth + 1) ** 2 / (2.0 * smooth * smooth))
+        kernel /= kernel.sum()
+        field = np.apply_along_axis(lambda v: np.convolve(v, kernel, mode="same"), 0, field)
+        field = np.apply_along_axis(lambda v: np.convolve(v, kernel, mode="same"), 1, field)
+        field = field[4 * smooth:4 * smooth + height, 4 * smooth:4 * smooth + width]
+        field = field / (field.std() + 1e-9)
+        return np.clip(np.round(mean + amplitude * field / 2.5), 0, 4095).astype(np.int64)
+
+    def flat(self, height, width, level):
+        return np.full((height, width), level, dtype=np.int64)
+
+    def noisy(self, image, sigma_dn):
+        noise = self.rng.standard_normal(image.shape) * sigma_dn
+        return np.clip(np.round(image + noise), 0, 4095).astype(np.int64)
+
+    def ramp(self, height, width):
+        x = np.arange(width)[None, :]
+        y = np.arange(height)[:, None]
+        return ((x * 4095) // max(1, width - 1) + 16 * y) % 4096 + 0 * y
+
+
+def crop(canvas, top, left, height, width):
+    return canvas[top:top + height, left:left + width].copy()
+
+
+# SCENARIO BUILDER
+
+class Scenario:
+    def __init__(self, name):
+        self.name = name
+        self.build = dict(m.DEFAULT_BUILD)
+        self.plusargs = dict(DEFAULT_PLUSARGS)
+        self.measure = []
+        self.targets = {}
+        self.events = []
+        self.notes = []
+        self.setup = {}
+
+    def rng(self, name):
+        return np.random.default_rng(zlib.crc32(("%s/%s" % (self.name, name)).encode()))
+
+    def scenes(self, name):
+        return Scenes(self.rng(name))
+
+    # COMMANDS
+    def write(self, addr, data):
+        self.events.append(("W", addr, data & 0xFFFFFFFF))
+
+    def check(self, addr, mask=0xFFFFFFFF):
+        self.events.append(("R", addr, mask))
+
+    def idle(self, cycles):
+        self.events.append(("I", cycles))
+
+    def drain(self):
+        self.events.append(("D",))
+
+    def reset(self, cycles=4):
+        self.events.append(("X", cycles))
+
+    def inject_read(self, addr, occurrence):
+        self.events.append(("Q", "RD", addr & ~0xF, occurrence))
+
+    def inject_write(self, addr, occurrence):
+        self.events.append(("Q", "WR", addr & ~0xF, occurrence))
+
+    def end(self):
+        self.events.append(("E",))
+
+    def beat(self, pixels, tuser=0, tlast=0, gap=0):
+        self.events.append(("B", tuple(int(p) for p in pixels), int(tuser), int(tlast), int(gap)))
+
+    # REGISTER PROGRAMS
+    def program(self, width, height, phase=0, ctrl=3, motion_shift=2, zero_bias=64,
+                base0=BASE0, base1=BASE1, profile=None):
+        profile = profile or default_profile()
+        self.write(m.REG_GEOMETRY, (height << 16) | width)
+        self.write(m.REG_BAYER, phase)
+        self.write(m.REG_MOTION, motion_shift)
+        self.write(m.REG_ZERO_BIAS, zero_bias)
+        self.write(m.REG_REF_BASE0_LO, base0 & 0xFFFFFFFF)
+        self.write(m.REG_REF_BASE1_LO, base1 & 0xFFFFFFFF)
+        if self.build["ADDR_WIDTH"] > 32:
+            self.write(m.REG_REF_BASE0_HI, base0 >> 32)
+            self.write(m.REG_REF_BASE1_HI, base1 >> 32)
+        self.program_luts(profile)
+        self.write(m.REG_CTRL, ctrl)
+        self.setup = {"width": width, "height": height, "base0": base0, "base1": base1}
+
+    def program_luts(self, profile):
+        for index, value in enumerate(profile["spatial_w"]):
+            self.write(m.REG_SPATIAL_BASE + 4 * index, value)
+        for index, value in enumerate(profile["noise"]):
+            self.write(m.REG_NOISE_BASE + 4 * index, value)
+        for index, value in enumerate(profile["range"]):
+            self.write(m.REG_RANGE_BASE + 4 * index, value)
+        for index, value in enumerate(profile["motion"]):
+            self.write(m.REG_MOTION_BASE + 4 * index, value)
+
+    def check_results(self, irq=True):
+        """Status and statistics of the last completed frame; call after a drain"""
+        self.check(m.REG_STATUS)
+        self.check(m.REG_FRAME_COUNT)
+        self.check(m.REG_FRAME_STATUS)
+        self.check(m.REG_ERR_STATUS)
+        if irq:
+            self.check(m.REG_IRQ_STATUS)
+        self.check(m.REG_STAT_FALLBACK)
+        self.check(m.REG_STAT_SAD_CNT)
+        self.check(m.REG_STAT_SAD_LO)
+        self.check(m.REG_STAT_SAD_HI)
+        self.check(m.REG_STAT_SAD_MEAN)
+
+    def clear_status(self):
+        self.write(m.REG_ERR_STATUS, 0x7F)
+        self.write(m.REG_IRQ_STATUS, 0x3)
+
+    # STREAM
+    def frame(self, image, gap=0, row_gap=0, rng=None, tuser=True):
+        """One well-formed frame. gap: fixed idle cycles after every beat, or
+        (percent, longest) for random blanking drawn from rng."""
+        rows = self.frame_rows(image)
+        for y, row in enumerate(rows):
+            self.row(row, first=(y == 0 and tuser), gap=gap, row_gap=row_gap, rng=rng)
+
+    def frame_rows(self, image):
+        return [np.asarray(image[y]) for y in range(image.shape[0])]
+
+    def row(self, pixels, first=False, tlast=True, gap=0, row_gap=0, rng=None):
+        ppc = self.build["PIXELS_PER_CLOCK"]
+        count = len(pixels) // ppc
+        for index in range(count):
+            last = index == count - 1
+            idle = self.gap_value(gap, rng)
+            if last:
+                idle += row_gap
+            self.beat(pixels[index * ppc:(index + 1) * ppc], tuser=first and index == 0,
+                      tlast=tlast and last, gap=idle)
+
+    @staticmethod
+    def gap_value(gap, rng):
+        if isinstance(gap, tuple):
+            percent, longest = gap
+            if rng.integers(100) < percent:
+                return int(rng.integers(1, longest + 1))
+            return 0
+        return gap
+
+    # ADDRESSES
+    def beat_address(self, buffer, row, beat=0, width=None, base=None):
+        width = width or self.setup["width"]
+        if base is None:
+            base = self.setup["base%d" % buffer]
+        return base + 16 * (m.stride_beats(width) * row + beat)
