@@ -80,7 +80,7 @@ class Scenes:
     def ramp(self, height, width):
         x = np.arange(width)[None, :]
         y = np.arange(height)[:, None]
-        return ((x * 4095) // max(1, width - 1) + 16 * y) % 4096 + 0 * y
+        return (x * 4095) // (width - 1) + 0 * y
 
 
 def crop(canvas, top, left, height, width):
@@ -180,26 +180,73 @@ class Scenario:
         self.write(m.REG_IRQ_STATUS, 0x3)
 
     # STREAM
-    def frame(self, image, gap=0, row_gap=0, rng=None, tuser=True):
-        """One well-formed frame. gap: fixed idle cycles after every beat, or
-        (percent, longest) for random blanking drawn from rng."""
-        rows = self.frame_rows(image)
-        for y, row in enumerate(rows):
-            self.row(row, first=(y == 0 and tuser), gap=gap, row_gap=row_gap, rng=rng)
-
-    def frame_rows(self, image):
-        return [np.asarray(image[y]) for y in range(image.shape[0])]
-
-    def row(self, pixels, first=False, tlast=True, gap=0, row_gap=0, rng=None):
+    def frame(self, image, gap=0, row_gap=0, rng=None, tuser=True, short=None, long=None,
+              stop=None, hooks=None):
+        """One frame of beats. gap: idle cycles after every beat, or (percent,
+        longest) for random blanking drawn from rng. short: {row: beats sent},
+        long: {row: (extra beats, whether the last extra beat has tlast)},
+        stop: (row, beats) ends the frame early, hooks: {row: function} runs
+        before the row is sent."""
         ppc = self.build["PIXELS_PER_CLOCK"]
-        count = len(pixels) // ppc
+        height, width = image.shape
+        count = width // ppc
+        short = short or {}
+        long = long or {}
+        hooks = hooks or {}
+        for y in range(height):
+            if y in hooks:
+                hooks[y]()
+            sent = count
+            if stop is not None and y == stop[0]:
+                sent = stop[1]
+            elif y in short:
+                sent = short[y]
+            for index in range(sent):
+                last = index == sent - 1
+                tlast = last and (y not in long) and (stop is None or y != stop[0])
+                idle = self.gap_value(gap, rng) + (row_gap if last else 0)
+                self.beat(image[y, index * ppc:(index + 1) * ppc],
+                          tuser=tuser and y == 0 and index == 0, tlast=tlast, gap=idle)
+            if y in long:
+                extra, ends = long[y]
+                for index in range(extra):
+                    self.beat([0xABC] * ppc, tlast=ends and index == extra - 1,
+                              gap=self.gap_value(gap, rng))
+            if stop is not None and y == stop[0]:
+                return
+
+    def moving_frames(self, count, height, width, steps, noise=20, seed="scene",
+                      amplitude=900, margin=16, smooth=2):
+        """Frames of one texture moved by steps[n] (Bayer pixels) from frame n - 1"""
+        scenes = self.scenes(seed)
+        canvas = scenes.texture(height + 2 * margin, width + 2 * margin, amplitude=amplitude,
+                                smooth=smooth)
+        frames = []
+        top, left = 0, 0
         for index in range(count):
-            last = index == count - 1
-            idle = self.gap_value(gap, rng)
-            if last:
-                idle += row_gap
-            self.beat(pixels[index * ppc:(index + 1) * ppc], tuser=first and index == 0,
-                      tlast=tlast and last, gap=idle)
+            if index > 0:
+                step = steps[(index - 1) % len(steps)]
+                top, left = top + step[0], left + step[1]
+            if abs(top) > margin or abs(left) > margin:
+                raise ValueError("motion leaves the canvas")
+            image = crop(canvas, margin + top, margin + left, height, width)
+            frames.append(scenes.noisy(image, noise) if noise else image)
+        return frames
+
+    def model_output(self):
+        """Output of the last frame sent so far, as the model computes it"""
+        model = m.TnrModel(self.build)
+        for event in self.events:
+            if event[0] == "Q":
+                (model.inject_read if event[1] == "RD" else model.inject_write)(event[2], event[3])
+        for event in self.events:
+            if event[0] == "W":
+                model.write(event[1], event[2])
+            elif event[0] == "B":
+                model.beat(event[1], event[2], event[3])
+            elif event[0] == "X":
+                model.reset()
+        return model.frames[-1].result.out.copy()
 
     @staticmethod
     def gap_value(gap, rng):

@@ -1,0 +1,11 @@
+def build(s):
+    width, height = 64, 32
+    s.program(width, height)
+    # Frame 1 writes buffer 1 once and frame 2 writes buffer 0 for the
+    # second time; writes are never speculative.
+    s.inject_write(s.beat_address(1, 20, 0), 1)
+    s.inject_write(s.beat_address(0, 5, 3), 2)
+    for image in s.moving_frames(4, height, width, [(0, 2), (-2, 0)], noise=20):
+        s.frame(image)
+        s.drain()
+        s.check_results()
