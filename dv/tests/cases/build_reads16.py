@@ -1,0 +1,9 @@
+def build(s):
+    s.build["MAX_READS"] = 16
+    s.plusargs.update({"rd_lat_min": 100, "rd_lat_max": 600})
+    width, height = 128, 32
+    s.program(width, height)
+    for image in s.moving_frames(4, height, width, [(-2, 2), (4, 0)], noise=20):
+        s.frame(image)
+    s.drain()
+    s.check_results()
