@@ -239,7 +239,13 @@ def motion_search(current, reference, search_range, zero_bias, force_zero):
         out_rows = (4 * k + dy < 0) | (row_end + dy > hp - 1)
         out_cols = (4 * j + dx < 0) | (col_end + dx > wp - 1)
         excluded[index] = out_rows[:, None] | out_cols[None, :]
+    return choose_vector(sads, excluded, cand, zero_bias, force_zero)
+
+
+def choose_vector(sads, excluded, cand, zero_bias, force_zero):
+    """sads and excluded: (candidate, block row, block col), candidates in raster order"""
     zero = cand.index((0, 0))
+    excluded = excluded.copy()
     excluded[zero] = True
     zero_sad = sads[zero]
     big = np.int64(1) << 40
