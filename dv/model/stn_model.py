@@ -639,6 +639,14 @@ class TnrModel:
     def end(self):
         if self.mode != "idle":
             raise ModelError("end while the ingress is inside a frame (%s)" % self.mode)
+        if self.previous is not None:
+            self.forget_reads(self.previous)
+        for addr, want in self.read_inject.items():
+            if self.read_counts.get(addr, 0) < want:
+                raise ModelError("read error at 0x%X never fires on a counted read" % addr)
+        for addr, want in self.write_inject.items():
+            if self.write_counts.get(addr, 0) < want:
+                raise ModelError("write error at 0x%X never fires on a counted write" % addr)
 
     def beat(self, pixels, tuser, tlast):
         self.quiet = False
