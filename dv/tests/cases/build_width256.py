@@ -3,6 +3,7 @@ import stn_model as m
 
 def build(s):
     s.build["MAX_WIDTH"] = 256
+    s.build["MAX_HEIGHT"] = 256
     width, height = 256, 16
     s.program(width, height)
     frames = s.moving_frames(4, height, width, [(0, 2), (2, 0)], noise=20)
