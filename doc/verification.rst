@@ -112,6 +112,8 @@ them.
   beats loses only the bits in the failed beat. This is visible only in the
   vectors of poisoned block rows, which the model reports as the search found
   them and which no test checks.
+- The floating-point model clamps sigma at 1.0 DN like the fixed-point one,
+  and it uses the spatial output before rounding as the blend's s.
 - Vectors in vectors.txt, model_vectors.txt and the stn_me unit vectors are in
   Bayer pixels (2dy, 2dx).
 - REF_BASEn_LO is checked under the mask 0xFFFFFFF0, and the HI registers are

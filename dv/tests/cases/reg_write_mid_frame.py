@@ -25,7 +25,18 @@ def build(s):
         s.write(m.REG_CTRL, m.CTRL_SPATIAL_EN | m.CTRL_TEMPORAL_EN)
         s.write(m.REG_ZERO_BIAS, 200)
 
-    hooks = {1: {5: new_luts}, 2: {0: spatial_off, 12: lambda: s.check(m.REG_CTRL)}, 3: {23: back_on}}
+    def odd_accesses():
+        # unmapped addresses read as zero, read-only registers ignore writes
+        for addr in (0x028, 0x05C, 0x164, 0x1C4, 0x244, 0x2C0, 0xFFC):
+            s.check(addr)
+        s.write(m.REG_FRAME_COUNT, 0x55)
+        s.write(m.REG_ID, 0)
+        s.check(m.REG_ID)
+        s.write(m.REG_IRQ_ENABLE, 0x3)
+        s.check(m.REG_IRQ_ENABLE)
+
+    hooks = {0: {3: odd_accesses}, 1: {5: new_luts},
+             2: {1: spatial_off, 12: lambda: s.check(m.REG_CTRL)}, 3: {23: back_on}}
     for index, image in enumerate(frames):
         s.frame(image, hooks=hooks.get(index, {}))
     s.drain()
