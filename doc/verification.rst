@@ -155,4 +155,4 @@ accuracy          MAE 0.271 DN, max 1.578 DN                            0.5, 2
 motion            900 of 900 interior blocks on the true vector         95 %
 ================= ===================================================== ======
 
-The self-test reports 150 passed, 0 failed.
+The self-test reports 153 passed, 0 failed.

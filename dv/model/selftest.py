@@ -336,9 +336,23 @@ def test_float():
     check("float flat", np.unique(stn_float.spatial_filter(np.full((8, 16), 700), cfg)), [700.0])
 
 
+def test_unit_window():
+    import unit_vectors
+    rng = np.random.default_rng(12)
+    cfg = profile_cfg()
+    image = rng.integers(0, 4096, (10, 24))
+    full = m.spatial_filter(image, cfg)
+    padded = np.pad(image, 4, mode="reflect")
+    for y, x0 in [(0, 0), (4, 8), (9, 20)]:
+        window = np.array([[padded[4 + y - 4 + 2 * a, 4 + x0 - 4 + b] for b in range(12)]
+                           for a in range(5)])
+        check("window at %d,%d" % (y, x0), unit_vectors.snr_expected(window, cfg, 4),
+              full[y, x0:x0 + 4])
+
+
 def main():
     for test in (test_reciprocal, test_tables, test_spatial, test_blend, test_search, test_rows,
-                 test_ingress, test_registers, test_include, test_float):
+                 test_ingress, test_registers, test_include, test_float, test_unit_window):
         test()
     print("%d passed, %d failed" % (RESULTS["passed"], RESULTS["failed"]))
     sys.exit(1 if RESULTS["failed"] else 0)
