@@ -1,5 +1,3 @@
-`timescale 1ns / 10ps
-
 module tb_top #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
@@ -11,7 +9,7 @@ module tb_top #(
 
   localparam BEAT_W = 12 * PIXELS_PER_CLOCK;
   localparam logic [11:0] REG_STATUS = 12'h03C;
-  localparam realtime SETTLE = 0.2;  // after the falling edge, before sampling the DUT
+  localparam int SETTLE = 1;  // after the falling edge, before sampling the DUT
 
   typedef enum {
     EXP_BEAT,
@@ -21,11 +19,11 @@ module tb_top #(
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic [1:0] rst_sync;  // copy of the block's own reset synchronizer
   wire block_ready = rst_sync[1];
 
-  always #1.5 clk = !clk;
+  always #5 clk = !clk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rst_sync <= 2'b00;
@@ -527,6 +525,9 @@ module tb_top #(
     pwdata        = '0;
     pstrb         = '0;
     pprot         = '0;
+
+    // Reset with a real falling edge, so flops that start random are cleared before the first edge
+    #1 rst_n = 1'b0;
 
     out_fd = $fopen({case_dir, "/out_beats.txt"}, "w");
     load_expected({case_dir, "/expect.txt"});

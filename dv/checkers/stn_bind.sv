@@ -1,0 +1,25 @@
+bind stn_top stn_top_chk #(
+    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+    .MAX_WIDTH       (MAX_WIDTH),
+    .MAX_HEIGHT      (MAX_HEIGHT),
+    .SEARCH_RANGE    (SEARCH_RANGE),
+    .MAX_READS       (MAX_READS),
+    .ADDR_WIDTH      (ADDR_WIDTH)
+) u_top_chk (.*);
+
+// VECTOR MONITOR
+bind stn_me stn_vec_mon #(
+    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+    .MAX_WIDTH       (MAX_WIDTH),
+    .MAX_HEIGHT      (MAX_HEIGHT),
+    .SEARCH_RANGE    (SEARCH_RANGE),
+    .MAX_READS       (MAX_READS),
+    .ADDR_WIDTH      (ADDR_WIDTH)
+) u_vec_mon (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .band_vec_raddr(band_vec_raddr),
+    .me_vec_rdata  (me_vec_rdata),
+    .me_vec_rows   (me_vec_rows),
+    .band_vec_done (band_vec_done)
+);

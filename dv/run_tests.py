@@ -1,0 +1,432 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import fnmatch
+import glob
+import hashlib
+import json
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILD = os.path.join(ROOT, "build")
+CASES = os.path.join(BUILD, "cases")
+SIMS = os.path.join(BUILD, "sim")
+
+PARAMETERS = ["PIXELS_PER_CLOCK", "MAX_WIDTH", "MAX_HEIGHT", "SEARCH_RANGE", "MAX_READS", "ADDR_WIDTH"]
+SHORT = {"PIXELS_PER_CLOCK": "p", "MAX_WIDTH": "w", "MAX_HEIGHT": "h", "SEARCH_RANGE": "r",
+         "MAX_READS": "m", "ADDR_WIDTH": "a"}
+DEFAULT_BUILD = {"PIXELS_PER_CLOCK": 4, "MAX_WIDTH": 4096, "MAX_HEIGHT": 4096, "SEARCH_RANGE": 2,
+                 "MAX_READS": 8, "ADDR_WIDTH": 32}
+
+RTL_LIST = "rtl/stn_top.f"
+SEED = 1
+RUN_TIMEOUT = 3600
+COMPILE_TIMEOUT = 3600
+ERROR_LINE = re.compile(r"^\s*(%Error|ERROR|Error|%Fatal|FATAL|Fatal)\b|Assertion failed")
+SUMMARY_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed")
+
+# Verilator is the open simulator and the fallback. Other simulators are described by a
+# recipe in tools/sim/<name>.json with the same keys.
+VERILATOR = {
+    "compile": ["verilator", "--binary", "--assert", "--timing", "--x-initial", "unique",
+                "-j", "{jobs}", "-Mdir", "{build_dir}", "--top-module", "{top}", "-o", "sim",
+                "{params}", "{files}"],
+    "run": ["{build_dir}/sim", "+verilator+seed+{seed}", "+verilator+rand+reset+2", "{plusargs}"],
+    "param": "-G{name}={value}",
+    "plusarg": "+{name}={value}",
+}
+
+
+# SIMULATOR RECIPES
+def recipe_folder():
+    return os.path.join(ROOT, "tools", "sim")
+
+
+def load_recipe(name):
+    path = os.path.join(recipe_folder(), name + ".json")
+    if os.path.isfile(path):
+        with open(path) as handle:
+            return json.load(handle)
+    if name == "verilator":
+        return VERILATOR
+    raise SystemExit("no recipe for the simulator %s" % name)
+
+
+def default_simulator():
+    if os.environ.get("SIM"):
+        return os.environ["SIM"]
+    for path in sorted(glob.glob(os.path.join(recipe_folder(), "*.json"))):
+        with open(path) as handle:
+            if json.load(handle).get("default"):
+                return os.path.splitext(os.path.basename(path))[0]
+    return "verilator"
+
+
+def expand(template, values):
+    """Fill a command template; list values replace a whole word"""
+    command = []
+    for word in template:
+        if word.startswith("{") and word.endswith("}") and isinstance(values.get(word[1:-1]), list):
+            command.extend(values[word[1:-1]])
+        else:
+            command.append(word.format(**{k: v for k, v in values.items() if not isinstance(v, list)}))
+    return command
+
+
+# TESTS
+class Test:
+    def __init__(self, name, kind, scenario=None, unit=None, index=0):
+        self.name = name
+        self.kind = kind  # "case" or "unit"
+        self.scenario = scenario
+        self.unit = unit
+        self.index = index
+        self.case_dir = os.path.join(CASES, name.replace("/", "_").replace(":", "_"))
+        self.config = {}
+        self.top = "tb_top"
+        self.dut = "stn_top"
+        self.files = []
+        self.params = {}
+        self.plusargs = {}
+        self.pre = []
+        self.build = None
+        self.status = None
+        self.detail = ""
+        self.seconds = 0.0
+        self.known = False
+        self.build_dir = None
+
+
+def read_list(path):
+    names = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                names.append(line.split()[0])
+    return names
+
+
+def unit_tests(entry):
+    """unit/<name> gives one test per build of the unit, unit/<name>:<i> one of them"""
+    unit, _, index = entry[len("unit/"):].partition(":")
+    path = os.path.join(ROOT, "dv", "unit", unit, "unit.json")
+    if not os.path.isfile(path):
+        test = Test(entry, "unit", unit=unit)
+        test.status = "FAIL"
+        test.detail = "dv/unit/%s/unit.json is missing" % unit
+        return [test]
+    with open(path) as handle:
+        spec = json.load(handle)
+    builds = spec.get("builds") or [{}]
+    picked = range(len(builds)) if index == "" else [int(index)]
+    tests = []
+    for i in picked:
+        test = Test("unit/%s:%d" % (unit, i), "unit", unit=unit, index=i)
+        test.top = spec["top"]
+        test.dut = spec.get("dut", spec["top"].replace("tb_", "stn_", 1))
+        test.files = ["-f", spec["filelist"]]
+        test.params = dict(builds[i])
+        test.plusargs = dict(spec.get("plusargs", {}))
+        test.pre = list(spec.get("pre", []))
+        tests.append(test)
+    return tests
+
+
+def select(entries, patterns):
+    tests = []
+    for entry in entries:
+        if entry.startswith("unit/"):
+            candidates = unit_tests(entry)
+        else:
+            candidates = [Test(entry, "case", scenario=entry)]
+        for test in candidates:
+            if not patterns or any(fnmatch.fnmatch(test.name, p) or p in test.name for p in patterns):
+                tests.append(test)
+    return tests
+
+
+# CASE GENERATION
+def prepare(test):
+    if test.status:
+        return test
+    shutil.rmtree(test.case_dir, ignore_errors=True)
+    os.makedirs(test.case_dir)
+    env = dict(os.environ, CASE_DIR=test.case_dir)
+    if test.kind == "case":
+        commands = [[sys.executable, "dv/model/gen_case.py", test.scenario, "--out", test.case_dir]]
+    else:
+        commands = [["bash", "-c", command] for command in test.pre]
+    for command in commands:
+        result = subprocess.run(command, cwd=ROOT, env=env, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True)
+        with open(os.path.join(test.case_dir, "prepare.log"), "a") as log:
+            log.write("$ %s\n%s\n" % (" ".join(shlex.quote(w) for w in command), result.stdout))
+        if result.returncode != 0:
+            test.status = "FAIL"
+            test.detail = "case preparation failed: " + last_line(result.stdout)
+            return test
+    if test.kind == "case":
+        with open(os.path.join(test.case_dir, "config.json")) as handle:
+            test.config = json.load(handle)
+        params = dict(DEFAULT_BUILD)
+        params.update(test.config.get("build", {}))
+        test.params = params
+        test.plusargs = dict(test.config.get("plusargs", {}))
+        test.plusargs["case_dir"] = test.case_dir
+        test.files = top_files()
+    else:
+        test.plusargs = {k: str(v).replace("$CASE_DIR", test.case_dir) for k, v in test.plusargs.items()}
+    return test
+
+
+def top_files():
+    macros = sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "dv/macros/*.v")))
+    return ["-f", RTL_LIST] + macros + ["-f", "dv/tb/tb.f"]
+
+
+def last_line(text):
+    lines = [line for line in text.strip().splitlines() if line.strip()]
+    return lines[-1].strip() if lines else ""
+
+
+# BUILDS
+def list_sources(files):
+    """Every source a file list names, for the rebuild stamp"""
+    sources = []
+    pending = list(files)
+    while pending:
+        word = pending.pop(0)
+        if word == "-f":
+            path = os.path.join(ROOT, pending.pop(0))
+            sources.append(path)
+            if os.path.isfile(path):
+                with open(path) as handle:
+                    for line in handle:
+                        line = line.split("//", 1)[0].strip()
+                        if not line:
+                            continue
+                        if line.startswith("+incdir+"):
+                            for folder in line[len("+incdir+"):].split("+"):
+                                sources.extend(sorted(glob.glob(os.path.join(ROOT, folder, "*"))))
+                        elif line.startswith("-f "):
+                            pending[0:0] = ["-f", line[3:].strip()]
+                        elif not line.startswith(("-", "+")):
+                            sources.append(os.path.join(ROOT, line))
+        elif not word.startswith(("-", "+")):
+            sources.append(os.path.join(ROOT, word))
+    return sources
+
+
+def build_name(sim, test):
+    parts = [sim, test.top] + ["%s%s" % (SHORT[k], test.params[k]) for k in PARAMETERS if k in test.params]
+    parts += ["%s%s" % (k, v) for k, v in sorted(test.params.items()) if k not in SHORT]
+    return "-".join(parts)
+
+
+def missing_files(files):
+    missing = []
+    pending = list(files)
+    while pending:
+        word = pending.pop(0)
+        if word == "-f":
+            path = pending.pop(0)
+            if not os.path.isfile(os.path.join(ROOT, path)):
+                missing.append(path)
+    return missing
+
+
+def compile_build(sim, recipe, jobs, tests):
+    test = tests[0]
+    name = build_name(sim, test)
+    build_dir = os.path.join(SIMS, name)
+    values = {"build_dir": build_dir, "top": test.top, "dut": test.dut, "jobs": str(jobs),
+              "files": test.files, "params": param_words(recipe, test.params), "seed": str(SEED),
+              "plusargs": []}
+    missing = missing_files(test.files)
+    if missing:
+        return name, build_dir, "file list %s is missing" % ", ".join(missing)
+    if not recipe.get("compile"):
+        os.makedirs(build_dir, exist_ok=True)
+        return name, build_dir, None
+    command = expand(recipe["compile"], values)
+    digest = hashlib.sha256(" ".join(command).encode())
+    for path in list_sources(test.files):
+        if os.path.isfile(path):
+            with open(path, "rb") as handle:
+                digest.update(path.encode() + handle.read())
+    stamp = os.path.join(build_dir, "stamp")
+    if os.path.isfile(stamp) and open(stamp).read() == digest.hexdigest():
+        return name, build_dir, None
+    shutil.rmtree(build_dir, ignore_errors=True)
+    os.makedirs(build_dir)
+    log_path = os.path.join(build_dir, "compile.log")
+    with open(log_path, "w") as log:
+        log.write("$ %s\n" % " ".join(shlex.quote(w) for w in command))
+        log.flush()
+        try:
+            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=COMPILE_TIMEOUT)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = -1
+    if code != 0:
+        with open(log_path) as log:
+            errors = [line.strip() for line in log if ERROR_LINE.search(line)]
+        return name, build_dir, "compile failed (%s): %s" % (os.path.relpath(log_path, ROOT),
+                                                           errors[0] if errors else "exit %d" % code)
+    with open(stamp, "w") as handle:
+        handle.write(digest.hexdigest())
+    return name, build_dir, None
+
+
+def param_words(recipe, params):
+    return [recipe["param"].format(name=k, value=v) for k, v in params.items()]
+
+
+# RUNS
+def run_test(sim, recipe, test):
+    start = time.time()
+    values = {"build_dir": test.build_dir, "top": test.top, "dut": test.dut, "jobs": "1",
+              "files": test.files, "params": param_words(recipe, test.params), "seed": str(SEED),
+              "plusargs": [recipe["plusarg"].format(name=k, value=v) for k, v in test.plusargs.items()]}
+    command = expand(recipe["run"], values)
+    log_path = os.path.join(test.case_dir, "sim.log")
+    with open(log_path, "w") as log:
+        log.write("$ %s\n" % " ".join(shlex.quote(w) for w in command))
+        log.flush()
+        try:
+            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=RUN_TIMEOUT)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = None
+    with open(log_path) as log:
+        lines = log.read().splitlines()[1:]
+    errors = [line.strip() for line in lines if ERROR_LINE.search(line)]
+    test.seconds = time.time() - start
+    if code is None:
+        test.status, test.detail = "FAIL", "simulation ran past %d s" % RUN_TIMEOUT
+    elif errors:
+        test.status, test.detail = "FAIL", errors[0]
+    elif code != 0:
+        test.status, test.detail = "FAIL", "simulator exit %d: %s" % (code, last_line("\n".join(lines)))
+    elif test.kind == "case":
+        if "TEST PASSED" in lines:
+            test.status = "PASS"
+        else:
+            test.status, test.detail = "FAIL", "no pass line: " + last_line("\n".join(lines))
+    else:
+        summary = [SUMMARY_LINE.match(line) for line in lines]
+        summary = [m for m in summary if m]
+        if not summary:
+            test.status, test.detail = "FAIL", "no summary line"
+        else:
+            passed, failed = int(summary[-1].group(1)), int(summary[-1].group(2))
+            test.status = "PASS" if failed == 0 and passed > 0 else "FAIL"
+            test.detail = "%d passed, %d failed" % (passed, failed)
+    if test.status == "PASS" and test.kind == "case" and test.config.get("measure"):
+        measure(test)
+    return test
+
+
+def measure(test):
+    command = [sys.executable, "dv/model/targets.py", test.case_dir, "--measure"] + test.config["measure"]
+    result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    with open(os.path.join(test.case_dir, "measure.log"), "w") as log:
+        log.write(result.stdout)
+    figures = "; ".join(line.strip() for line in result.stdout.splitlines() if line.strip())
+    test.detail = figures
+    if result.returncode != 0:
+        test.status = "FAIL"
+
+
+# MAIN
+def main():
+    parser = argparse.ArgumentParser(description="Build and run the top-level and unit tests")
+    parser.add_argument("patterns", nargs="*", help="run only tests whose name matches")
+    parser.add_argument("--sim", default=None, help="simulator recipe (default: %s)" % default_simulator())
+    parser.add_argument("--list", default="dv/tests/ci.txt", help="test list")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="parallel runs")
+    parser.add_argument("--keep", action="store_true", help="keep the case folders of passing tests")
+    parser.add_argument("--rtl", default=RTL_LIST, help="file list of the top level")
+    parser.add_argument("--seed", type=int, default=SEED, help="simulator seed")
+    args = parser.parse_args()
+    globals()["RTL_LIST"] = args.rtl
+    globals()["SEED"] = args.seed
+
+    sim = args.sim or default_simulator()
+    recipe = load_recipe(sim)
+    entries = read_list(os.path.join(ROOT, args.list))
+    tests = select(entries, args.patterns)
+    known_path = os.path.join(ROOT, "dv", "tests", "known_failing.txt")
+    known = set(read_list(known_path)) if os.path.isfile(known_path) else set()
+    for test in tests:
+        test.known = test.name in known or test.name.split(":")[0] in known
+    if not tests:
+        print("no test selected")
+        print("0 passed, 0 failed")
+        return 1
+    print("%d tests on %s, %d jobs" % (len(tests), sim, args.jobs), flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        list(pool.map(prepare, tests))
+
+    # One compile per build, shared by every test that needs it
+    groups = {}
+    for test in tests:
+        if not test.status:
+            groups.setdefault(build_name(sim, test), []).append(test)
+    compile_jobs = max(1, min(len(groups), args.jobs))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=compile_jobs) as pool:
+        per_build = max(1, args.jobs // compile_jobs)
+        for name, build_dir, error in pool.map(lambda g: compile_build(sim, recipe, per_build, g),
+                                               groups.values()):
+            for test in groups[name]:
+                test.build_dir = build_dir
+                if error:
+                    test.status, test.detail = "FAIL", error
+
+    runnable = [t for t in tests if not t.status]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_test, sim, recipe, t) for t in runnable]
+        for future in concurrent.futures.as_completed(futures):
+            report(future.result())
+    for test in tests:
+        if test not in runnable:
+            report(test)
+
+    passed = sum(1 for t in tests if t.status == "PASS")
+    failed = sum(1 for t in tests if t.status != "PASS" and not t.known)
+    known_failed = sum(1 for t in tests if t.status != "PASS" and t.known)
+    for test in tests:
+        if test.status == "PASS" and not args.keep:
+            shutil.rmtree(test.case_dir, ignore_errors=True)
+    if known_failed:
+        print("%d known failures" % known_failed)
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+def report(test):
+    if test.status == "PASS":
+        label = "PASS"
+    elif test.known:
+        label = "KNOWN FAIL"
+    else:
+        label = "FAIL"
+    where = ""
+    if test.status != "PASS" and os.path.isdir(test.case_dir):
+        where = " [%s]" % os.path.relpath(test.case_dir, ROOT)
+    detail = (": " + test.detail) if test.detail else ""
+    print("%-10s %-36s %6.1f s%s%s" % (label, test.name, test.seconds, detail, where), flush=True)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
