@@ -1,0 +1,282 @@
+// Current row ring of the band: entry assembly, row RAMs, proxy pairs and row flags.
+module stn_band_cur #(
+    parameter PIXELS_PER_CLOCK = 4,
+    parameter MAX_WIDTH        = 4096,
+    // Common unit parameters, not all of them used in this block.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter MAX_HEIGHT       = 4096,
+    parameter SEARCH_RANGE     = 2,
+    parameter MAX_READS        = 8,
+    parameter ADDR_WIDTH       = 32
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    clk,
+    rst_n,
+    ing_valid,
+    band_ready,
+    ing_data,
+    ing_ctx,
+    ing_sof,
+    ing_eol,
+    ing_flag,
+    band_cp_valid,
+    band_cp_data,
+    band_cp_eol,
+    band_cp_sof,
+    band_cp_ctx,
+    me_cp_done,
+    cur_released,
+    fq_room,
+    fq_push,
+    fq_push_ctx,
+    fq_push_base,
+    cur_rows_started,
+    cur_rows_done,
+    cur_cp_started,
+    cur_row_open,
+    cur_row_slot,
+    cur_flags,
+    cur_win_req,
+    cur_win_addr,
+    cur_rdata,
+    cur_wr_req,
+    cur_pair_req
+);
+
+    // Shared sizes, most of them unused here.
+    /* verilator lint_off UNUSEDPARAM */
+    `include "stn_defs.vh"
+    /* verilator lint_on UNUSEDPARAM */
+
+    localparam [1:0] LAST_BEAT = 2'd3;  // four beats per entry
+    localparam [CNT_W-1:0] RING_ROWS = CUR_ROWS[CNT_W-1:0];
+    localparam [CNT_W-1:0] PROXY_ROWS = CPROXY_ROWS[CNT_W-1:0];
+
+    // PORTS
+    input wire clk;
+    input wire rst_n;
+    input wire ing_valid;
+    output wire band_ready;
+    input wire [BEAT_W-1:0] ing_data;
+    input wire ing_ctx;
+    input wire ing_sof;
+    input wire ing_eol;
+    input wire ing_flag;
+    output wire band_cp_valid;
+    output wire [2*ENTRY_W-1:0] band_cp_data;
+    output wire band_cp_eol;
+    output wire band_cp_sof;
+    output wire band_cp_ctx;
+    input wire [CNT_W-1:0] me_cp_done;
+    input wire [CNT_W-1:0] cur_released;
+    input wire fq_room;
+    output wire fq_push;
+    output wire fq_push_ctx;
+    output wire [CNT_W-1:0] fq_push_base;
+    output reg [CNT_W-1:0] cur_rows_started;
+    output reg [CNT_W-1:0] cur_rows_done;
+    output reg [CNT_W-1:0] cur_cp_started;
+    output reg cur_row_open;
+    output reg [CUR_RW-1:0] cur_row_slot;
+    output reg [CUR_ROWS-1:0] cur_flags;
+    input wire [CUR_ROWS-1:0] cur_win_req;
+    input wire [RING_AW-1:0] cur_win_addr;
+    output wire [CUR_ROWS*ENTRY_W-1:0] cur_rdata;
+    output wire [CUR_ROWS-1:0] cur_wr_req;
+    output wire [CUR_ROWS-1:0] cur_pair_req;
+
+    // ROW STATE
+    reg                row_odd;
+    reg                row_ctx;
+    reg  [        1:0] beat_idx;
+    reg  [RING_AW-1:0] entry_idx;
+    reg  [ENTRY_W-1:0] entry_acc;
+    reg                sof_pending;  // first pair of the frame not sent yet
+
+    // ROW START GATE
+    wire [  CNT_W-1:0] ring_used = cur_rows_started - cur_released;
+    wire [  CNT_W-1:0] cp_used = cur_cp_started - me_cp_done;
+    wire               ring_free = (ring_used < RING_ROWS);
+    wire               cp_free = (cp_used < PROXY_ROWS);
+    wire               next_odd = cur_rows_started[0];
+
+    assign band_ready = cur_row_open || (ring_free && (!next_odd || cp_free) && fq_room);
+
+    wire              accept = ing_valid && band_ready;
+    wire              row_start = accept && !cur_row_open;
+    wire              entry_end = accept && ((beat_idx == LAST_BEAT) || ing_eol);
+    wire [CUR_RW-1:0] slot_now = cur_row_open ? cur_row_slot : cur_rows_started[CUR_RW-1:0];
+    wire              odd_now = cur_row_open ? row_odd : next_odd;
+    wire              ctx_now = cur_row_open ? row_ctx : ing_ctx;
+
+    assign fq_push      = accept && ing_sof;
+    assign fq_push_ctx  = ing_ctx;
+    assign fq_push_base = cur_rows_started;
+
+    // ENTRY ASSEMBLY
+    reg [ENTRY_W-1:0] acc_next;
+
+    always @* begin
+        acc_next = (beat_idx == 2'd0) ? {ENTRY_W{1'b0}} : entry_acc;
+        acc_next[beat_idx*BEAT_W+:BEAT_W] = ing_data;
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            cur_row_open     <= 1'b0;
+            cur_row_slot     <= {CUR_RW{1'b0}};
+            row_odd          <= 1'b0;
+            row_ctx          <= 1'b0;
+            beat_idx         <= 2'd0;
+            entry_idx        <= {RING_AW{1'b0}};
+            cur_rows_started <= {CNT_W{1'b0}};
+            cur_cp_started   <= {CNT_W{1'b0}};
+            sof_pending      <= 1'b0;
+        end else begin
+            if (row_start) begin
+                cur_row_slot     <= cur_rows_started[CUR_RW-1:0];
+                row_odd          <= next_odd;
+                row_ctx          <= ing_ctx;
+                cur_rows_started <= cur_rows_started + 1'b1;
+                if (next_odd) begin
+                    cur_cp_started <= cur_cp_started + 1'b1;
+                end
+            end
+            if (accept) begin
+                cur_row_open <= !ing_eol;
+                beat_idx     <= entry_end ? 2'd0 : beat_idx + 2'd1;
+                if (entry_end) begin
+                    entry_idx <= ing_eol ? {RING_AW{1'b0}} : entry_idx + 1'b1;
+                end
+            end
+            if (fq_push) begin
+                sof_pending <= 1'b1;
+            end else if (entry_end && odd_now) begin
+                sof_pending <= 1'b0;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (accept) begin
+            entry_acc <= acc_next;
+        end
+    end
+
+    // WRITE STAGE
+    reg               wr_valid_s1;
+    reg               wr_odd_s1;
+    reg               wr_eol_s1;
+    reg               wr_flag_s1;
+    reg               wr_sof_s1;
+    reg               wr_ctx_s1;
+    reg [ CUR_RW-1:0] wr_slot_s1;
+    reg [RING_AW-1:0] wr_addr_s1;
+    reg [ENTRY_W-1:0] wr_data_s1;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            wr_valid_s1 <= 1'b0;
+            wr_odd_s1   <= 1'b0;
+            wr_eol_s1   <= 1'b0;
+            wr_flag_s1  <= 1'b0;
+            wr_sof_s1   <= 1'b0;
+            wr_ctx_s1   <= 1'b0;
+            wr_slot_s1  <= {CUR_RW{1'b0}};
+            wr_addr_s1  <= {RING_AW{1'b0}};
+        end else begin
+            wr_valid_s1 <= entry_end;
+            if (entry_end) begin
+                wr_odd_s1  <= odd_now;
+                wr_eol_s1  <= ing_eol;
+                wr_flag_s1 <= ing_flag;
+                wr_sof_s1  <= odd_now && sof_pending;
+                wr_ctx_s1  <= ctx_now;
+                wr_slot_s1 <= slot_now;
+                wr_addr_s1 <= entry_idx;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (entry_end) begin
+            wr_data_s1 <= acc_next;
+        end
+    end
+
+    wire [CUR_RW-1:0] pair_slot_s1 = wr_slot_s1 - 1'b1;
+
+    // ROW COMPLETION AND FLAGS
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            cur_rows_done <= {CNT_W{1'b0}};
+            cur_flags     <= {CUR_ROWS{1'b0}};
+        end else if (wr_valid_s1 && wr_eol_s1) begin
+            cur_rows_done         <= cur_rows_done + 1'b1;
+            cur_flags[wr_slot_s1] <= wr_flag_s1;
+        end
+    end
+
+    // ROW RAMS
+    genvar row;
+    generate
+        for (row = 0; row < CUR_ROWS; row = row + 1) begin : g_row
+            assign cur_wr_req[row]   = wr_valid_s1 && (wr_slot_s1 == row);
+            assign cur_pair_req[row] = wr_valid_s1 && wr_odd_s1 && (pair_slot_s1 == row);
+
+            wire ram_en = cur_wr_req[row] || cur_pair_req[row] || cur_win_req[row];
+            wire [RING_AW-1:0] ram_addr = (cur_wr_req[row] || cur_pair_req[row]) ? wr_addr_s1 : cur_win_addr;
+
+            stn_ram_sp #(
+                .DATA_W(ENTRY_W),
+                .DEPTH (RING_DEPTH)
+            ) u_ram (
+                .clk  (clk),
+                .en   (ram_en),
+                .we   (cur_wr_req[row]),
+                .addr (ram_addr),
+                .wdata(wr_data_s1),
+                .rdata(cur_rdata[row*ENTRY_W+:ENTRY_W])
+            );
+        end
+    endgenerate
+
+    // PAIR OUTPUT
+    reg               cp_valid_s2;
+    reg               cp_eol_s2;
+    reg               cp_sof_s2;
+    reg               cp_ctx_s2;
+    reg [ CUR_RW-1:0] cp_slot_s2;
+    reg [ENTRY_W-1:0] cp_odd_s2;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            cp_valid_s2 <= 1'b0;
+            cp_eol_s2   <= 1'b0;
+            cp_sof_s2   <= 1'b0;
+            cp_ctx_s2   <= 1'b0;
+            cp_slot_s2  <= {CUR_RW{1'b0}};
+        end else begin
+            cp_valid_s2 <= wr_valid_s1 && wr_odd_s1;
+            if (wr_valid_s1 && wr_odd_s1) begin
+                cp_eol_s2  <= wr_eol_s1;
+                cp_sof_s2  <= wr_sof_s1;
+                cp_ctx_s2  <= wr_ctx_s1;
+                cp_slot_s2 <= pair_slot_s1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (wr_valid_s1 && wr_odd_s1) begin
+            cp_odd_s2 <= wr_data_s1;
+        end
+    end
+
+    assign band_cp_valid = cp_valid_s2;
+    assign band_cp_data  = {cp_odd_s2, cur_rdata[cp_slot_s2*ENTRY_W+:ENTRY_W]};
+    assign band_cp_eol   = cp_eol_s2;
+    assign band_cp_sof   = cp_sof_s2;
+    assign band_cp_ctx   = cp_ctx_s2;
+
+endmodule

@@ -1,0 +1,236 @@
+// Reference row ring of the band: fill, row RAMs, reference pairs and row poison.
+module stn_band_ref #(
+    parameter PIXELS_PER_CLOCK = 4,
+    parameter MAX_WIDTH        = 4096,
+    // Common unit parameters, not all of them used in this block.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter MAX_HEIGHT       = 4096,
+    parameter SEARCH_RANGE     = 2,
+    parameter MAX_READS        = 8,
+    parameter ADDR_WIDTH       = 32
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    clk,
+    rst_n,
+    regs_flush,
+    rd_fill_valid,
+    band_fill_ready,
+    rd_fill_data,
+    rd_fill_eol,
+    rd_fill_poison,
+    band_ref_released,
+    band_rp_valid,
+    band_rp_data,
+    band_rp_eol,
+    band_rp_poison,
+    me_rp_done,
+    ref_rows_started,
+    ref_rows_done,
+    ref_rp_started,
+    ref_mc_req,
+    ref_mc_addr,
+    ref_rdata,
+    ref_wr_req,
+    ref_pair_req
+);
+
+    // Shared sizes, most of them unused here.
+    /* verilator lint_off UNUSEDPARAM */
+    `include "stn_defs.vh"
+    /* verilator lint_on UNUSEDPARAM */
+
+    // PORTS
+    input wire clk;
+    input wire rst_n;
+    input wire regs_flush;
+    input wire rd_fill_valid;
+    output wire band_fill_ready;
+    input wire [ENTRY_W-1:0] rd_fill_data;
+    input wire rd_fill_eol;
+    input wire rd_fill_poison;
+    input wire [CNT_W-1:0] band_ref_released;
+    output wire band_rp_valid;
+    output wire [2*ENTRY_W-1:0] band_rp_data;
+    output wire band_rp_eol;
+    output wire band_rp_poison;
+    input wire [CNT_W-1:0] me_rp_done;
+    output reg [CNT_W-1:0] ref_rows_started;
+    output reg [CNT_W-1:0] ref_rows_done;
+    output reg [CNT_W-1:0] ref_rp_started;
+    input wire [REF_ROWS-1:0] ref_mc_req;
+    input wire [RING_AW-1:0] ref_mc_addr;
+    output wire [REF_ROWS*ENTRY_W-1:0] ref_rdata;
+    output wire [REF_ROWS-1:0] ref_wr_req;
+    output wire [REF_ROWS-1:0] ref_pair_req;
+
+    localparam integer LAST_SLOT_I = REF_ROWS - 1;
+    localparam [REF_RW-1:0] LAST_SLOT = LAST_SLOT_I[REF_RW-1:0];
+    localparam [CNT_W-1:0] RING_ROWS = REF_ROWS[CNT_W-1:0];
+    localparam [CNT_W-1:0] PROXY_ROWS = RPROXY_ROWS[CNT_W-1:0];
+
+    // ROW STATE
+    reg                 row_open;
+    reg                 row_odd;
+    reg  [  REF_RW-1:0] row_slot;
+    reg  [  REF_RW-1:0] next_slot;
+    reg  [ RING_AW-1:0] entry_idx;
+    reg  [REF_ROWS-1:0] row_poison;
+
+    // ROW START GATE
+    wire [   CNT_W-1:0] ring_used = ref_rows_started - band_ref_released;
+    wire [   CNT_W-1:0] rp_used = ref_rp_started - me_rp_done;
+    wire                ring_free = (ring_used < RING_ROWS);
+    wire                rp_free = (rp_used < PROXY_ROWS);
+    wire                next_odd = ref_rows_started[0];
+
+    assign band_fill_ready = row_open || (ring_free && (!next_odd || rp_free));
+
+    wire              accept = rd_fill_valid && band_fill_ready;
+    wire              row_start = accept && !row_open;
+    wire [REF_RW-1:0] slot_now = row_open ? row_slot : next_slot;
+    wire              odd_now = row_open ? row_odd : next_odd;
+
+    // Flush clears every count at once, because nothing is in flight on this side.
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            row_open         <= 1'b0;
+            row_odd          <= 1'b0;
+            row_slot         <= {REF_RW{1'b0}};
+            next_slot        <= {REF_RW{1'b0}};
+            entry_idx        <= {RING_AW{1'b0}};
+            ref_rows_started <= {CNT_W{1'b0}};
+            ref_rp_started   <= {CNT_W{1'b0}};
+        end else if (regs_flush) begin
+            row_open         <= 1'b0;
+            row_odd          <= 1'b0;
+            row_slot         <= {REF_RW{1'b0}};
+            next_slot        <= {REF_RW{1'b0}};
+            entry_idx        <= {RING_AW{1'b0}};
+            ref_rows_started <= {CNT_W{1'b0}};
+            ref_rp_started   <= {CNT_W{1'b0}};
+        end else begin
+            if (row_start) begin
+                row_slot         <= next_slot;
+                row_odd          <= next_odd;
+                next_slot        <= (next_slot == LAST_SLOT) ? {REF_RW{1'b0}} : next_slot + 1'b1;
+                ref_rows_started <= ref_rows_started + 1'b1;
+                if (next_odd) begin
+                    ref_rp_started <= ref_rp_started + 1'b1;
+                end
+            end
+            if (accept) begin
+                row_open  <= !rd_fill_eol;
+                entry_idx <= rd_fill_eol ? {RING_AW{1'b0}} : entry_idx + 1'b1;
+            end
+        end
+    end
+
+    // WRITE STAGE
+    reg               wr_valid_s1;
+    reg               wr_odd_s1;
+    reg               wr_eol_s1;
+    reg               wr_poison_s1;
+    reg [ REF_RW-1:0] wr_slot_s1;
+    reg [RING_AW-1:0] wr_addr_s1;
+    reg [ENTRY_W-1:0] wr_data_s1;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            wr_valid_s1  <= 1'b0;
+            wr_odd_s1    <= 1'b0;
+            wr_eol_s1    <= 1'b0;
+            wr_poison_s1 <= 1'b0;
+            wr_slot_s1   <= {REF_RW{1'b0}};
+            wr_addr_s1   <= {RING_AW{1'b0}};
+        end else begin
+            wr_valid_s1 <= accept && !regs_flush;
+            if (accept) begin
+                wr_odd_s1    <= odd_now;
+                wr_eol_s1    <= rd_fill_eol;
+                wr_poison_s1 <= rd_fill_poison;
+                wr_slot_s1   <= slot_now;
+                wr_addr_s1   <= entry_idx;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (accept) begin
+            wr_data_s1 <= rd_fill_data;
+        end
+    end
+
+    wire [REF_RW-1:0] pair_slot_s1 = (wr_slot_s1 == {REF_RW{1'b0}}) ? LAST_SLOT : wr_slot_s1 - 1'b1;
+
+    // ROW COMPLETION AND POISON
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ref_rows_done <= {CNT_W{1'b0}};
+            row_poison    <= {REF_ROWS{1'b0}};
+        end else if (regs_flush) begin
+            ref_rows_done <= {CNT_W{1'b0}};
+        end else if (wr_valid_s1 && wr_eol_s1) begin
+            ref_rows_done          <= ref_rows_done + 1'b1;
+            row_poison[wr_slot_s1] <= wr_poison_s1;
+        end
+    end
+
+    // ROW RAMS
+    genvar row;
+    generate
+        for (row = 0; row < REF_ROWS; row = row + 1) begin : g_row
+            assign ref_wr_req[row]   = wr_valid_s1 && (wr_slot_s1 == row);
+            assign ref_pair_req[row] = wr_valid_s1 && wr_odd_s1 && (pair_slot_s1 == row);
+
+            wire ram_en = ref_wr_req[row] || ref_pair_req[row] || ref_mc_req[row];
+            wire [RING_AW-1:0] ram_addr = (ref_wr_req[row] || ref_pair_req[row]) ? wr_addr_s1 : ref_mc_addr;
+
+            stn_ram_sp #(
+                .DATA_W(ENTRY_W),
+                .DEPTH (RING_DEPTH)
+            ) u_ram (
+                .clk  (clk),
+                .en   (ram_en),
+                .we   (ref_wr_req[row]),
+                .addr (ram_addr),
+                .wdata(wr_data_s1),
+                .rdata(ref_rdata[row*ENTRY_W+:ENTRY_W])
+            );
+        end
+    endgenerate
+
+    // PAIR OUTPUT
+    reg               rp_valid_s2;
+    reg               rp_eol_s2;
+    reg               rp_poison_s2;
+    reg [ REF_RW-1:0] rp_slot_s2;
+    reg [ENTRY_W-1:0] rp_odd_s2;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rp_valid_s2  <= 1'b0;
+            rp_eol_s2    <= 1'b0;
+            rp_poison_s2 <= 1'b0;
+            rp_slot_s2   <= {REF_RW{1'b0}};
+        end else begin
+            rp_valid_s2 <= wr_valid_s1 && wr_odd_s1;
+            if (wr_valid_s1 && wr_odd_s1) begin
+                rp_eol_s2    <= wr_eol_s1;
+                rp_poison_s2 <= wr_eol_s1 && (wr_poison_s1 || row_poison[pair_slot_s1]);
+                rp_slot_s2   <= pair_slot_s1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (wr_valid_s1 && wr_odd_s1) begin
+            rp_odd_s2 <= wr_data_s1;
+        end
+    end
+
+    assign band_rp_valid  = rp_valid_s2;
+    assign band_rp_data   = {rp_odd_s2, ref_rdata[rp_slot_s2*ENTRY_W+:ENTRY_W]};
+    assign band_rp_eol    = rp_eol_s2;
+    assign band_rp_poison = rp_poison_s2;
+
+endmodule
