@@ -9,6 +9,8 @@
 //     .ADDR_WIDTH      (ADDR_WIDTH)
 // ) u_me_chk (.*);
 module stn_me_chk #(
+    // The checker takes the unit's parameter set and the shared include, so some names go unused.
+    /* verilator lint_off UNUSEDPARAM */
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
     parameter MAX_HEIGHT       = 4096,
@@ -44,6 +46,7 @@ module stn_me_chk #(
 );
 
     `include "stn_defs.vh"
+    /* verilator lint_on UNUSEDPARAM */
 
     input wire clk;
     input wire rst_n;
@@ -146,7 +149,7 @@ module stn_me_chk #(
 
     a_rp_complete :
     assert property (@(posedge clk) disable iff (!rst_n)
-        |me_rpram_rd_req |-> me_run && me_fr_ref_present && (rp_ahead > me_rp_need) && (rp_ahead <= RPROXY_ROWS))
+        |me_rpram_rd_req |-> me_run && me_fr_ref_present && (rp_ahead > {{(CNT_W - 2) {1'b0}}, me_rp_need}) && (rp_ahead <= RPROXY_ROWS))
     else $error("search read a reference proxy row that is not complete");
 
     a_rp_no_ref :
