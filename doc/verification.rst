@@ -156,3 +156,275 @@ motion            900 of 900 interior blocks on the true vector         95 %
 ================= ===================================================== ======
 
 The self-test reports 153 passed, 0 failed.
+
+Top-level testbench
+-------------------
+
+The testbench ``tb_top`` (dv/tb/) places stn_top between plain SystemVerilog
+models and drives it from the case folder of one scenario. It uses no class
+library. Every model is a module or a set of tasks in ``tb_top``, so the same
+sources run in both simulators.
+
+================== =========================================================================
+Part               Role
+================== =========================================================================
+driver             reads stim.txt line by line and runs each command to completion
+stream source      presents one beat per ``B`` command and holds it until it is accepted
+APB master         two-cycle accesses for ``W``, ``R`` and the STATUS polls of ``D`` and ``E``
+stn_axi_mem        AXI4 memory with random latencies and stalls, error injection and a backdoor
+output sink        random ``m_axis_tready``, dumps every beat to out_beats.txt
+scoreboard         compares every output beat in order with expect.txt
+watchdog           fails the test when the stream stops while the driver waits
+stn_vec_mon        bound into stn_me, writes vectors.txt
+stn_top_chk        bound into stn_top, protocol and ordering assertions
+================== =========================================================================
+
+The driver changes its outputs with blocking assignments just after the
+falling clock edge and samples the DUT a moment later. We do this because the
+two simulators resume a task after a rising edge at different points of the
+time step, and a rising-edge driver with nonblocking assignments showed lost
+beats in one of them.
+
+Memory model
+~~~~~~~~~~~~
+
+stn_axi_mem holds 16-byte beats in an associative array. A beat that was never
+written reads as a hash of its address. The model behaves as follows:
+
+- Every accepted AR gets a latency drawn uniformly from
+  [``rd_lat_min``, ``rd_lat_max``]. Bursts return in order, one beat per cycle,
+  and a burst never starts before the one ahead of it. Any number can be
+  outstanding.
+- ``arready``, ``awready`` and ``wready`` are dropped at random in
+  ``ar_stall_pct``, ``aw_stall_pct`` and ``wr_stall_pct`` percent of cycles.
+- Write data is stored as it arrives. W beats may come before their AW is
+  accepted and wait for it.
+- The response of a write burst is due between ``b_lat_min`` and ``b_lat_max``
+  cycles after its last W beat. Responses stay in order.
+- ``Q RD`` and ``Q WR`` arm errors by occurrence. Reads are counted per beat
+  and writes per burst for each beat they contain, from the start of the test
+  and across resets. An erroneous read beat carries random data.
+- Reset drops every burst in flight. The stored data and the counts are kept.
+- ``check_expected`` compares mem_expect.txt through the backdoor.
+
+Driver commands
+~~~~~~~~~~~~~~~
+
+- ``D`` waits for the expected beats up to the matching ``D`` line of
+  expect.txt (when the file has such lines), then reads STATUS every 16 cycles
+  until it is zero.
+- ``E`` waits for every expected beat, polls STATUS to zero, checks
+  mem_expect.txt and ends the test. The test passes when the error count is
+  zero, and the testbench then prints ``TEST PASSED``.
+- ``X n`` holds ``rst_n`` low for n cycles. The memory model and the sink are
+  reset with the block, while the stream source keeps its place. Expected
+  beats not yet received are dropped up to the next ``X`` line of expect.txt.
+  The driver continues in the first cycle after the block leaves reset, two
+  rising edges after ``rst_n`` rises.
+
+The watchdog counts cycles without a beat accepted on either stream while the
+driver waits on a beat, a drain or the end. It fails the test after
+``watchdog`` such cycles and names the stim.txt line it was waiting on.
+
+Vector monitor
+~~~~~~~~~~~~~~
+
+The vector buffer write port is internal to stn_me, so stn_vec_mon watches the
+read port instead (``band_vec_raddr`` and ``me_vec_rdata``). A read carries only
+the parity of its block row, and the monitor recovers the global block row as
+follows:
+
+- It extends ``me_vec_rows`` (block rows written) and ``band_vec_done`` (block
+  rows released) to 64 bits by adding their increments modulo 2^CNT_W.
+- A read names block row k when k is written and not yet released
+  (done ≤ k < rows) and k has the parity of the address bit. At most two rows
+  qualify and they differ in parity. A read that matches neither is ignored.
+- Data arrives one cycle after the address, and the first read of each
+  (block row, column) is logged.
+
+The global block row counts from the first frame after reset, and a reset
+continues the count after the last written row, so rows of frame n are rows
+n·ceil(H/8) onwards when no frame was cut short. The method assumes that the
+address bit is the parity of the free-running block row count.
+
+Randomness and seeds
+~~~~~~~~~~~~~~~~~~~~
+
+Each model draws from its own xorshift generator seeded by a plusarg:
+``mem_seed`` for the memory model and ``sink_seed`` for the sink (the source
+has no random behaviour of its own, its gaps come from stim.txt). The draws
+are made once per burst or per cycle of a channel, never per pixel, and
+they do not depend on the simulator's seed, so a case produces the same
+traffic in both simulators. The runner also passes a fixed simulator seed
+(``--seed``, 1 by default), which only sets the random start state of the DUT.
+
+Test vector files
+-----------------
+
+A case folder ``build/cases/<case>/`` holds the files below. Hex values have
+no ``0x`` prefix and counts are decimal.
+
+================ ==========================================================================
+File             Contents
+================ ==========================================================================
+config.json      ``case``, ``build`` (the six parameters), ``plusargs`` passed as ``+name=value``,
+                 optional ``measure`` and ``targets``
+stim.txt         one driver command per line (table below)
+expect.txt       expected output beats ``<data> <tuser> <tlast>``, ``X`` at a reset, ``D`` at
+                 a drain
+mem_expect.txt   ``<addr> <data128>``, the expected 16-byte beats after ``E``
+out_beats.txt    every received output beat, written by the testbench
+vectors.txt      ``<global block row> <block col> <dy> <dx> <poisoned>``, written by the
+                 testbench
+ready_drop.txt   cycles out of reset with ``s_axis_tvalid`` high and ``s_axis_tready`` low after
+                 the first accepted beat, written by the testbench
+================ ==========================================================================
+
+=============================== ===================================================================
+Command                         Action
+=============================== ===================================================================
+``B <data> <tuser> <tlast> <g>`` present one input beat until accepted, then idle g cycles
+``W <addr> <data>``              APB write with every byte strobe
+``R <addr> <expected> <mask>``   APB read, error if the masked value differs
+``I <n>``                        idle n cycles
+``D``                            drain (see above)
+``X <n>``                        reset for n cycles
+``Q RD <addr> <k>``              the k-th read of the beat at addr returns SLVERR
+``Q WR <addr> <k>``              the k-th write burst containing addr gets SLVERR
+``E``                            end of test
+=============================== ===================================================================
+
+Checkers
+--------
+
+stn_top_chk is bound to stn_top by dv/checkers/stn_bind.sv, which also binds
+the vector monitor and the unit checkers. The checks use concurrent SVA where
+the property is a simple implication and immediate assertions in a clocked
+block where they need queues of bursts. Both simulators run them (Verilator
+with ``--assert``).
+
+===================== ===================================================================
+Check                 Property
+===================== ===================================================================
+quiet in reset        no valid, ready or interrupt output while ``rst_n`` is low and for the
+                      two edges after it rises
+handshake stability   AR, AW, W, R, B, input and output stream payloads hold until ready
+burst attributes      len ≤ 15, size 4, INCR, cache 4'b0011, prot 0, 16-byte aligned, every
+                      write strobe set
+4 KB boundary         no read or write burst crosses a 4 KB boundary
+outstanding reads     at most MAX_READS read bursts between AR and the last R beat
+outstanding writes    at most 8 write bursts between AW and B
+W framing             ``wlast`` exactly on the last beat of each burst, no W burst ahead of
+                      its AW
+read after write      no AR overlaps a write burst whose response has not arrived
+write after read      no AW overlaps a read burst whose last beat has not arrived
+pready                ``pready`` high in every access phase
+output framing        each output frame has the geometry in force when its first input beat
+                      was presented: ``tuser`` on its first beat only, ``tlast`` every W/P
+                      beats, W·H/P beats in all
+===================== ===================================================================
+
+A burst that completes at a clock edge no longer holds its range for a burst
+accepted at the same edge. The output framing check follows GEOMETRY from
+the APB writes and takes it when a ``tuser`` beat is first presented. A frame
+without ``tuser`` uses the value programmed at that time.
+
+Power-up needs one exception. Flops reset by a synchronizer output that
+starts low see no falling edge and clear only at the first clock edge, so the
+quiet-in-reset check starts after the first edge. The testbench also starts
+with ``rst_n`` high and pulls it low at time 1, to give every
+asynchronously reset flop a falling edge.
+
+Cover properties record full 16-beat reads, bursts that end exactly on a
+4 KB boundary, stalls on every channel, W in the same cycle as its AW, read
+and write errors, ``pslverr``, both interrupts, resets with reads or writes
+outstanding and the read count reaching MAX_READS.
+
+Test runner
+-----------
+
+``dv/run_tests.py`` runs the tests of a list (``dv/tests/ci.txt`` by default,
+one name a line, ``#`` starts a comment). A name is a scenario of
+dv/tests/cases/ or ``unit/<unit>`` for every build of a unit testbench
+(``unit/<unit>:<i>`` for one build). For each test it:
+
+#. generates the case into build/cases/<case>/ with gen_case.py, or runs the
+   ``pre`` commands of the unit's unit.json with ``CASE_DIR`` set,
+#. compiles each distinct build once into build/sim/<build>/ (skipped when
+   the sources and options are unchanged),
+#. runs the simulation with the case's plusargs and a fixed seed,
+#. runs the ``measure`` list of config.json through targets.py.
+
+It prints one line per test and ends with ``N passed, N failed``. A test
+listed in dv/tests/known_failing.txt still runs and is reported as a known
+failure, which does not fail the run.
+
+================ ====================================================================
+Option           Meaning
+================ ====================================================================
+``--sim NAME``   simulator; the default comes from ``SIM`` or the default recipe in
+                 tools/
+``--list FILE``  test list
+``--jobs N``     parallel compiles and runs (default: the number of cores)
+``--keep``       keep the case folders of passing tests
+``--seed N``     simulator seed (default 1)
+``--rtl FILE``   file list of the design (default rtl/stn_top.f)
+``PATTERN``      run only tests whose name contains or matches a pattern
+================ ====================================================================
+
+Verilator builds use ``--binary --assert --timing --x-initial unique`` and run
+with ``+verilator+rand+reset+2``, so every flop starts random. The other
+simulator starts the DUT in a random two-state image. A top-level test passes
+when the simulator exits with zero, prints ``TEST PASSED`` and no error or
+assertion message, and its measurements meet their targets. A unit test
+passes when it ends with ``N passed, 0 failed`` and N is above zero.
+
+Test plan
+---------
+
+Every top-level test runs the scoreboard, the memory check and all
+checkers, so the protocol rules are covered by every row below.
+
+====================================================== =====================================
+Behaviour                                              Tests
+====================================================== =====================================
+pass-through framing, spatial filter and blend,        smoke_small, multi_frame_motion
+bit exact over several frames
+random memory latency, write stalls, sink backpressure multi_frame_motion, slow_input,
+                                                       sof_snapshot_wait
+input blanking between beats and rows                  slow_input, multi_frame_motion
+motion vectors at frame edges and corners,             edge_vectors
+dx = ±4 at the first and last block columns
+smallest frames, partial blocks, W = 4 mod 8           small_frames
+register snapshot, writes during a frame               reg_write_mid_frame, sof_snapshot_wait
+frame start waiting for a free context                 sof_snapshot_wait
+SCENE_CUT for exactly one frame                        scene_cut_mid
+reconfiguration flush (phase, geometry, base address)  bayer_phase_change, geometry_change,
+                                                       base_address_change
+bursts split at 4 KB boundaries                        base_address_change, build_width8192
+read error, poisoned block rows, REF_POISONED          read_error_mid_frame
+write error, bad rows of the next frame                write_error, bad_rows_per_row
+short line, flag footprint rows r − 4 to r + 4         short_line, flagged_row_footprint,
+                                                       bad_rows_per_row
+long line, discard up to ``tlast`` or ``tuser``        long_line, long_line_last_row
+missing start of frame                                 missing_sof, reset_mid_frame_source_running
+early start of frame                                   early_sof
+illegal geometry dropped, CONFIG_ERR                   illegal_geometry_twice, build_width256
+statistics, mean SAD without a search                  stats_first_frame, every check_results
+reset during a frame with the source running           reset_mid_frame_source_running
+reset with reads and writes outstanding,               reset_mid_traffic
+APB access and beat in the first cycle after reset
+throughput, no input stall at full rate                throughput_target
+noise variance of a static scene                       variance_target
+accuracy against the floating-point model              accuracy_target
+motion search finds the true vector                    motion_target
+PIXELS_PER_CLOCK 2                                     build_ppc2
+MAX_WIDTH 256 and 8192                                 build_width256, build_width8192
+MAX_READS 2 and 16                                     build_reads2, build_reads16
+SEARCH_RANGE 1 and 3                                   build_range1, build_range3
+unit behaviour of stn_snr, stn_me, stn_band, stn_refrd unit/snr, unit/me, unit/band, unit/refrd
+====================================================== =====================================
+
+The line delay (output row r only after input row r + 9) and the interrupt
+outputs are not checked at the ports. The interrupts are covered through the
+IRQ_STATUS reads of the scenarios.
