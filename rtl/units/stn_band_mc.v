@@ -51,14 +51,15 @@ module stn_band_mc #(
     localparam [1:0] ST_SETUP = 2'd1;
     localparam [1:0] ST_RUN = 2'd2;
 
-    localparam [1:0] NEED_NONE = 2'd0;  // both entries already held
-    localparam [1:0] NEED_HIGH = 2'd1;  // shift high to low, read the new high
-    localparam [1:0] NEED_BOTH = 2'd2;
+    localparam OP_W = 3;  // read low, read high, shift high to low
+    localparam OP_LOW = 0;
+    localparam OP_HIGH = 1;
+    localparam OP_SHIFT = 2;
 
     localparam integer LAST_SLOT_I = REF_ROWS - 1;
     localparam [REF_RW-1:0] LAST_SLOT = LAST_SLOT_I[REF_RW-1:0];
 
-    localparam DESC_W = 2 + 1 + 1 + REF_RW + RING_AW + BLOCK_PIX * OFF_W;
+    localparam DESC_W = OP_W + 1 + 1 + REF_RW + RING_AW + BLOCK_PIX * OFF_W;
 
     // PORTS
     input wire clk;
@@ -388,29 +389,64 @@ module stn_band_mc #(
         end
     end
 
-    // HELD ENTRY TRACKING
-    reg held_valid;
-    reg [REF_RW-1:0] held_slot;
-    reg [RING_AW-1:0] held_entry;
+    // HELD ENTRY TAGS
+    // Two entries are held, low at entry a and high at a+1. A block reads only the
+    // entries it needs and does not hold yet, so a row of blocks with one vector costs
+    // about one read per entry. A tag names a ring slot and an entry; a slot holds the
+    // same row for as long as the frame can name it, so tags are dropped only at a new frame.
+    reg low_valid;
+    reg [REF_RW-1:0] low_slot;
+    reg [RING_AW-1:0] low_entry;
+    reg high_valid;
+    reg [REF_RW-1:0] high_slot;
+    reg [RING_AW-1:0] high_entry;
 
-    wire held_same = held_valid && !first_m3 && (slot_m3 == held_slot);
-    wire hit_now = held_same && (entry_a == held_entry);
-    wire hit_next = held_same && (entry_a == held_entry + 1'b1);
-    wire [       1:0] need_m3 = !ref_m3 ? NEED_NONE : hit_now ? NEED_NONE : hit_next ? NEED_HIGH : NEED_BOTH;
+    wire [RING_AW-1:0] entry_b = entry_a + 1'b1;
+    wire two_entries = offs_m3[(BLOCK_PIX-1)*OFF_W+ENTRY_SH];
+    wire low_is_a = low_valid && !first_m3 && (low_slot == slot_m3) && (low_entry == entry_a);
+    wire high_is_a = high_valid && !first_m3 && (high_slot == slot_m3) && (high_entry == entry_a);
+    wire high_is_b = high_valid && !first_m3 && (high_slot == slot_m3) && (high_entry == entry_b);
+    reg [OP_W-1:0] op_m3;
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            held_valid <= 1'b0;
-            held_slot  <= {REF_RW{1'b0}};
-            held_entry <= {RING_AW{1'b0}};
-        end else if (v_m3) begin
-            held_valid <= ref_m3;
-            held_slot  <= slot_m3;
-            held_entry <= entry_a;
+    always @* begin
+        op_m3 = {OP_W{1'b0}};
+        if (ref_m3) begin
+            if (high_is_a) begin
+                op_m3[OP_SHIFT] = 1'b1;
+                op_m3[OP_HIGH]  = two_entries;
+            end else begin
+                op_m3[OP_LOW]  = !low_is_a;
+                op_m3[OP_HIGH] = two_entries && !(low_is_a && high_is_b);
+            end
         end
     end
 
-    wire [DESC_W-1:0] desc_in = {need_m3, !ref_m3, poison_m3, slot_m3, entry_a, offs_m3};
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            low_valid  <= 1'b0;
+            low_slot   <= {REF_RW{1'b0}};
+            low_entry  <= {RING_AW{1'b0}};
+            high_valid <= 1'b0;
+            high_slot  <= {REF_RW{1'b0}};
+            high_entry <= {RING_AW{1'b0}};
+        end else if (v_m3) begin
+            if (!ref_m3) begin
+                low_valid  <= 1'b0;
+                high_valid <= 1'b0;
+            end else begin
+                low_valid  <= 1'b1;
+                low_slot   <= slot_m3;
+                low_entry  <= entry_a;
+                high_valid <= op_m3[OP_HIGH] || (!first_m3 && high_valid && !op_m3[OP_SHIFT]);
+                if (op_m3[OP_HIGH]) begin
+                    high_slot  <= slot_m3;
+                    high_entry <= entry_b;
+                end
+            end
+        end
+    end
+
+    wire [DESC_W-1:0] desc_in = {op_m3, !ref_m3, poison_m3, slot_m3, entry_a, offs_m3};
     wire [DESC_W-1:0] desc_out;
     wire              desc_valid;
     wire              desc_pop;
@@ -439,15 +475,15 @@ module stn_band_mc #(
     wire [REF_RW-1:0] desc_slot = desc_out[BLOCK_PIX*OFF_W+RING_AW+:REF_RW];
     wire desc_poison = desc_out[BLOCK_PIX*OFF_W+RING_AW+REF_RW];
     wire desc_zero = desc_out[BLOCK_PIX*OFF_W+RING_AW+REF_RW+1];
-    wire [1:0] desc_need = desc_out[BLOCK_PIX*OFF_W+RING_AW+REF_RW+2+:2];
+    wire [OP_W-1:0] desc_op = desc_out[BLOCK_PIX*OFF_W+RING_AW+REF_RW+2+:OP_W];
 
     // READ STAGE
     reg second_read;
-    wire need_both = (desc_need == NEED_BOTH);
-    wire read_low = desc_valid && need_both && !second_read;
-    wire read_high = desc_valid && ((need_both && second_read) || (desc_need == NEED_HIGH));
+    wire two_reads = desc_op[OP_LOW] && desc_op[OP_HIGH];
+    wire read_low = desc_valid && desc_op[OP_LOW] && !second_read;
+    wire read_high = desc_valid && desc_op[OP_HIGH] && (!desc_op[OP_LOW] || second_read);
 
-    assign desc_pop    = desc_valid && !read_low;
+    assign desc_pop    = desc_valid && !(two_reads && !second_read);
     assign ref_mc_addr = read_low ? desc_entry : desc_entry + 1'b1;
 
     genvar slot;
@@ -460,7 +496,7 @@ module stn_band_mc #(
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             second_read <= 1'b0;
-        end else if (read_low) begin
+        end else if (read_low && two_reads) begin
             second_read <= 1'b1;
         end else if (desc_pop) begin
             second_read <= 1'b0;
@@ -492,7 +528,7 @@ module stn_band_mc #(
         end else begin
             low_r1   <= read_low;
             high_r1  <= read_high;
-            shift_r1 <= read_high && (desc_need == NEED_HIGH);
+            shift_r1 <= desc_pop && desc_op[OP_SHIFT];
             done_r1  <= desc_pop;
             slot_r1  <= desc_slot;
             if (desc_pop) begin
