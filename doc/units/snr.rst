@@ -1,0 +1,110 @@
+Spatial filter
+==============
+
+``stn_snr`` takes one window beat per clock and returns the P filtered pixels
+of that beat exactly SNR_LAT (24) clocks later. There is no backpressure and no
+state beyond the pipeline, so the valid bit is the only flop chain that is
+reset. The sideband is delayed unchanged next to it.
+
+Each output pixel has its own lane of 25 taps, and the lanes run side by side.
+We register the window once on entry and delay one copy of it to the product
+stage, because the P lanes share most of its columns. The distances, ratios and
+weights are per tap and live in the lanes.
+
+The context bit of every beat travels down the pipeline with it. Each stage
+that reads a table (NOISE, RANGE, SPATIAL_W or SPATIAL_EN) picks the context
+with the bit of the beat it is working on. A frame's context is not reloaded
+while its beats are in flight, so beats of two frames can follow each other
+with no gap.
+
+Ports
+-----
+
+=================== ===== ============== ================================================
+Signal              Dir   Width          Meaning
+=================== ===== ============== ================================================
+clk                 in    1
+rst_n               in    1              resets the valid chain only
+regs_cfg            in    2·CFG_W        both contexts
+band_win_valid      in    1
+band_win_data       in    WIN_W          pixel (a, b) at [(a·(P+8)+b)·12 +: 12]
+band_win_side       in    SIDE_W         context in SIDE_CTX
+snr_valid           out   1              band_win_valid delayed by SNR_LAT
+snr_data            out   12P            pixel i at [12i +: 12]
+snr_side            out   SIDE_W         band_win_side delayed by SNR_LAT
+=================== ===== ============== ================================================
+
+Pixel i of a beat takes its center from window row 2, column i + 4, and tap
+k = 5a + b from row a, column i + 2b.
+
+Pipeline
+--------
+
+Stage n is the logic that loads the registers n clocks after the input. The
+cell latencies (LUT_LAT 2, RECIP_LAT 3, RATIO_LAT 2) set the stage numbers
+below, and the RTL derives them from the include file.
+
+====== ==================================================================
+Stage  Work
+====== ==================================================================
+1      window and context bit registered
+2      distance ``|t − c|`` for every tap, NOISE knot select
+3      NOISE interpolation gives the raw sigma
+4      sigma clamped to 16
+5–7    reciprocal of sigma (normalize, table, interpolate)
+8–9    ratio product ``d·r`` and its rounded shift
+10–11  RANGE knot select and interpolation, saturation flag carried along
+12     range weight or 16·RANGE[16], times SPATIAL_W (w, 20 bits)
+13     ``w·t`` (32 bits) and the first level of the SW tree
+14–17  remaining SW levels (SW at 17) and ST levels 1 to 4
+18     last ST level (ST at 18) and the first stage of the SW reciprocal
+19–20  rest of the SW reciprocal, ST delayed to meet it
+21     ST·RCP as two products, ST[36:18]·RCP and ST[17:0]·RCP
+22     halves added, the low 16 bits dropped
+23     shift by msb(SW), overflow flag
+24     round, clamp to 4095, bypass select
+====== ==================================================================
+
+The adder trees pair neighbours at each level and pass an odd term through, so
+25 terms take five levels, one add per clock.
+
+The final rounding ``(ST·RCP + 2^(e+16)) >> (e+17)`` is computed as
+``((ST·RCP >> (e+16)) + 1) >> 1``. The low 16 bits of the product then never
+matter, so stage 22 adds only the upper part of the low half. The result
+before halving is kept to 13 bits, and a set bit above them or a value of 8191
+clamps the pixel to 4095.
+
+Special cases
+-------------
+
+- SPATIAL_EN clear or a zero SW passes the center pixel at stage 24, with the
+  same latency as a filtered pixel. The reciprocal of a zero SW is computed
+  but not used.
+- A ratio of 4096 or more selects 16·RANGE[16]. The RANGE table is still
+  read at the ratio's low 12 bits and its result is dropped.
+- SNR_LAT must be at least 24. A larger value is met by extra output
+  registers.
+
+Resources
+---------
+
+Multipliers per clock, for one output pixel:
+
+================================ ========= =======
+Product                          Operands  Count
+================================ ========= =======
+NOISE interpolation              13 x 9    1
+sigma reciprocal interpolation   10 x 8    1
+ratio ``d·r``                    12 x 18   25
+RANGE interpolation              9 x 9     25
+``SPATIAL_W·WR``                 8 x 12    25
+``w·t``                          20 x 12   25
+SW reciprocal interpolation      10 x 8    1
+ST·RCP, upper half               19 x 18   1
+ST·RCP, lower half               18 x 18   1
+================================ ========= =======
+
+This is 105 multipliers per pixel, 420 per clock at P = 4 and 210 at P = 2.
+The largest flop groups at P = 4 are the delayed window (11 x 720 bits), the
+tap distances (100 x 12 bits over 5 stages) and the two adder trees. No RAM is
+used.

@@ -1,0 +1,454 @@
+// Same-color 5x5 bilateral filter, P output pixels per window beat.
+module stn_snr #(
+    parameter PIXELS_PER_CLOCK = 4,
+    parameter MAX_WIDTH        = 4096,
+    parameter MAX_HEIGHT       = 4096,
+    parameter SEARCH_RANGE     = 2,
+    parameter MAX_READS        = 8,
+    parameter ADDR_WIDTH       = 32
+) (
+    clk,
+    rst_n,
+    regs_cfg,
+    band_win_valid,
+    band_win_data,
+    band_win_side,
+    snr_valid,
+    snr_data,
+    snr_side
+);
+
+    // The shared include defines many names this unit does not use.
+    /* verilator lint_off UNUSEDPARAM */
+    `include "stn_defs.vh"
+    /* verilator lint_on UNUSEDPARAM */
+
+    // TAPS
+    localparam TAPS = SPATIAL_N;
+    localparam TAP_SIDE = 5;
+    localparam TAP_PITCH = 2;  // same-color neighbours
+    localparam CENTER_ROW = 2;
+    localparam CENTER_COL = 4;
+
+    // WIDTHS
+    localparam RATIO_INDEX_W = 12;
+    localparam RANGE_W = 12;  // range weight WR, up to 16 * 255
+    localparam WEIGHT_W = SPATIAL_WW + RANGE_W;
+    localparam PRODUCT_W = WEIGHT_W + PIX_W;
+    localparam TREE_LEVELS = $clog2(TAPS);
+    localparam SUM_W = WEIGHT_W + TREE_LEVELS;
+    localparam SUM_WT_W = PRODUCT_W + TREE_LEVELS;
+    localparam SPLIT_W = RCP_OUT_W;
+    localparam HIGH_W = SUM_WT_W - SPLIT_W;
+    localparam PART_HI_W = HIGH_W + RCP_OUT_W;
+    localparam PART_LO_W = SPLIT_W + RCP_OUT_W;
+    localparam NORM_SHIFT = 16;
+    localparam QUOT_W = SUM_WT_W + RCP_OUT_W - NORM_SHIFT;
+    localparam HALF_W = PIX_W + 1;  // quotient before the final halving
+    localparam SIGMA_SHIFT = 8;
+    localparam RANGE_SHIFT = 4;
+    localparam RANGE_TOP_SHIFT = 4;
+
+    localparam [PIX_W-1:0] SIGMA_FLOOR = SIGMA_MIN;
+    localparam [PIX_W-1:0] PIX_MAX = {PIX_W{1'b1}};
+
+    // STAGES (clocks after the input)
+    localparam S_IN = 1;
+    localparam S_DIST = S_IN + 1;
+    localparam S_SIGMA = S_IN + LUT_LAT;
+    localparam S_CLAMP = S_SIGMA + 1;
+    localparam S_RCP = S_CLAMP + RECIP_LAT;
+    localparam S_RATIO = S_RCP + RATIO_LAT;
+    localparam S_RANGE = S_RATIO + LUT_LAT;
+    localparam S_WEIGHT = S_RANGE + 1;
+    localparam S_PRODUCT = S_WEIGHT + 1;
+    localparam S_SUM = S_WEIGHT + TREE_LEVELS;
+    localparam S_SUM_WT = S_PRODUCT + TREE_LEVELS;
+    localparam S_NORM = S_SUM + RECIP_LAT;
+    localparam S_PARTIAL = S_NORM + 1;
+    localparam S_FULL = S_PARTIAL + 1;
+    localparam S_SHIFT = S_FULL + 1;
+    localparam S_CORE = S_SHIFT + 1;
+    localparam PAD = SNR_LAT - S_CORE;
+
+    // PORTS
+    input wire clk;
+    input wire rst_n;
+    input wire [NUM_CTX*CFG_W-1:0] regs_cfg;
+    input wire band_win_valid;
+    input wire [WIN_W-1:0] band_win_data;
+    input wire [SIDE_W-1:0] band_win_side;
+    output wire snr_valid;
+    output wire [BEAT_W-1:0] snr_data;
+    output wire [SIDE_W-1:0] snr_side;
+
+    // VALID AND SIDEBAND
+    reg [SNR_LAT-1:0] valid_q;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            valid_q <= {SNR_LAT{1'b0}};
+        end else begin
+            valid_q <= {valid_q[SNR_LAT-2:0], band_win_valid};
+        end
+    end
+
+    assign snr_valid = valid_q[SNR_LAT-1];
+
+    stn_snr_delay #(
+        .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+        .MAX_WIDTH       (MAX_WIDTH),
+        .MAX_HEIGHT      (MAX_HEIGHT),
+        .SEARCH_RANGE    (SEARCH_RANGE),
+        .MAX_READS       (MAX_READS),
+        .ADDR_WIDTH      (ADDR_WIDTH),
+        .WIDTH           (SIDE_W),
+        .DEPTH           (SNR_LAT)
+    ) u_side_delay (
+        .clk     (clk),
+        .data_in (band_win_side),
+        .data_out(snr_side)
+    );
+
+    // INPUT REGISTER
+    reg [WIN_W-1:0] win_s1;
+    reg [S_SHIFT:S_IN] ctx_q;  // context bit of the beat at each stage
+
+    always @(posedge clk) begin
+        win_s1 <= band_win_data;
+        ctx_q  <= {ctx_q[S_SHIFT-1:S_IN], band_win_side[SIDE_CTX]};
+    end
+
+    wire [WIN_W-1:0] win_s12;
+
+    stn_snr_delay #(
+        .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+        .MAX_WIDTH       (MAX_WIDTH),
+        .MAX_HEIGHT      (MAX_HEIGHT),
+        .SEARCH_RANGE    (SEARCH_RANGE),
+        .MAX_READS       (MAX_READS),
+        .ADDR_WIDTH      (ADDR_WIDTH),
+        .WIDTH           (WIN_W),
+        .DEPTH           (S_WEIGHT - S_IN)
+    ) u_win_delay (
+        .clk     (clk),
+        .data_in (win_s1),
+        .data_out(win_s12)
+    );
+
+    // CONTEXT FIELDS
+    // A context is never reloaded while beats of its frame are in flight, so each
+    // stage selects its fields with the context bit that travels with the beat.
+    // Geometry, addresses and the temporal fields are not used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [CFG_W-1:0] cfg_ctx0 = regs_cfg[0+:CFG_W];
+    wire [CFG_W-1:0] cfg_ctx1 = regs_cfg[CFG_W+:CFG_W];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    wire [NOISE_N*NOISE_WW-1:0] noise_s1 = ctx_q[S_IN] ?
+        cfg_ctx1[CFG_NOISE_LSB+:NOISE_N*NOISE_WW] : cfg_ctx0[CFG_NOISE_LSB+:NOISE_N*NOISE_WW];
+    wire [RANGE_N*RANGE_WW-1:0] range_s9 = ctx_q[S_RATIO] ?
+        cfg_ctx1[CFG_RANGE_LSB+:RANGE_N*RANGE_WW] : cfg_ctx0[CFG_RANGE_LSB+:RANGE_N*RANGE_WW];
+    wire [RANGE_WW-1:0] range_last_s11 = ctx_q[S_RANGE] ?
+        cfg_ctx1[CFG_RANGE_LSB+(RANGE_N-1)*RANGE_WW+:RANGE_WW] :
+        cfg_ctx0[CFG_RANGE_LSB+(RANGE_N-1)*RANGE_WW+:RANGE_WW];
+    wire [SPATIAL_N*SPATIAL_WW-1:0] spatial_s11 = ctx_q[S_RANGE] ?
+        cfg_ctx1[CFG_SPATIAL_LSB+:SPATIAL_N*SPATIAL_WW] :
+        cfg_ctx0[CFG_SPATIAL_LSB+:SPATIAL_N*SPATIAL_WW];
+    wire enable_s23 = ctx_q[S_SHIFT] ? cfg_ctx1[CFG_SPATIAL_EN] : cfg_ctx0[CFG_SPATIAL_EN];
+
+    // saturated range weight, 16 * RANGE[16]
+    wire [RANGE_W-1:0] range_top_s11 = {range_last_s11, {RANGE_TOP_SHIFT{1'b0}}};
+
+    // PIXELS
+    wire [BEAT_W-1:0] pixels_core;
+
+    genvar px;
+    genvar tap;
+
+    generate
+        for (px = 0; px < PPC; px = px + 1) begin : g_pixel
+            localparam CENTER = CENTER_ROW * WIN_COLS + CENTER_COL + px;
+
+            // NOISE SIGMA
+            wire [PIX_W-1:0] center_s1 = win_s1[CENTER*PIX_W+:PIX_W];
+            wire [PIX_W-1:0] sigma_s3;
+            reg  [PIX_W-1:0] sigma_s4;
+
+            stn_lut_interp #(
+                .ENTRY_W    (NOISE_WW),
+                .OUT_W      (PIX_W),
+                .ROUND_SHIFT(SIGMA_SHIFT)
+            ) u_sigma (
+                .clk     (clk),
+                .table_in(noise_s1),
+                .index   (center_s1),
+                .value   (sigma_s3)
+            );
+
+            always @(posedge clk) begin
+                sigma_s4 <= (sigma_s3 < SIGMA_FLOOR) ? SIGMA_FLOOR : sigma_s3;
+            end
+
+            wire [RCP_OUT_W-1:0] sigma_rcp_s7;
+            wire [    MSB_W-1:0] sigma_msb_s7;
+
+            stn_recip #(
+                .IN_W(PIX_W)
+            ) u_sigma_recip (
+                .clk(clk),
+                .x  (sigma_s4),
+                .rcp(sigma_rcp_s7),
+                .msb(sigma_msb_s7)
+            );
+
+            // TAP WEIGHTS
+            wire [ TAPS*WEIGHT_W-1:0] weights_s12;
+            wire [TAPS*PRODUCT_W-1:0] products_s13;
+
+            for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
+                localparam SPOT = (tap / TAP_SIDE) * WIN_COLS + px + TAP_PITCH * (tap % TAP_SIDE);
+
+                wire [PIX_W-1:0] tap_s1 = win_s1[SPOT*PIX_W+:PIX_W];
+                wire [PIX_W-1:0] tap_s12 = win_s12[SPOT*PIX_W+:PIX_W];
+                reg  [PIX_W-1:0] dist_s2;
+
+                always @(posedge clk) begin
+                    dist_s2 <= (tap_s1 > center_s1) ? tap_s1 - center_s1 : center_s1 - tap_s1;
+                end
+
+                wire [PIX_W-1:0] dist_s7;
+
+                stn_snr_delay #(
+                    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+                    .MAX_WIDTH       (MAX_WIDTH),
+                    .MAX_HEIGHT      (MAX_HEIGHT),
+                    .SEARCH_RANGE    (SEARCH_RANGE),
+                    .MAX_READS       (MAX_READS),
+                    .ADDR_WIDTH      (ADDR_WIDTH),
+                    .WIDTH           (PIX_W),
+                    .DEPTH           (S_RCP - S_DIST)
+                ) u_dist_delay (
+                    .clk     (clk),
+                    .data_in (dist_s2),
+                    .data_out(dist_s7)
+                );
+
+                wire [RATIO_W-1:0] ratio_s9;
+
+                stn_ratio u_ratio (
+                    .clk(clk),
+                    .d  (dist_s7),
+                    .rcp(sigma_rcp_s7),
+                    .msb(sigma_msb_s7),
+                    .v  (ratio_s9)
+                );
+
+                // range weight, held at its last knot from ratio 4096 on
+                wire saturated_s9 = |ratio_s9[RATIO_W-1:RATIO_INDEX_W];
+                wire saturated_s11;
+                wire [RANGE_W-1:0] range_weight_s11;
+
+                stn_lut_interp #(
+                    .ENTRY_W    (RANGE_WW),
+                    .OUT_W      (RANGE_W),
+                    .ROUND_SHIFT(RANGE_SHIFT)
+                ) u_range (
+                    .clk     (clk),
+                    .table_in(range_s9),
+                    .index   (ratio_s9[RATIO_INDEX_W-1:0]),
+                    .value   (range_weight_s11)
+                );
+
+                stn_snr_delay #(
+                    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+                    .MAX_WIDTH       (MAX_WIDTH),
+                    .MAX_HEIGHT      (MAX_HEIGHT),
+                    .SEARCH_RANGE    (SEARCH_RANGE),
+                    .MAX_READS       (MAX_READS),
+                    .ADDR_WIDTH      (ADDR_WIDTH),
+                    .WIDTH           (1),
+                    .DEPTH           (LUT_LAT)
+                ) u_saturated_delay (
+                    .clk     (clk),
+                    .data_in (saturated_s9),
+                    .data_out(saturated_s11)
+                );
+
+                wire [SPATIAL_WW-1:0] spatial_weight_s11 = spatial_s11[tap*SPATIAL_WW+:SPATIAL_WW];
+                wire [RANGE_W-1:0] range_pick_s11 = saturated_s11 ? range_top_s11 : range_weight_s11;
+                reg [WEIGHT_W-1:0] weight_s12;
+                reg [PRODUCT_W-1:0] product_s13;
+
+                always @(posedge clk) begin
+                    weight_s12  <= spatial_weight_s11 * range_pick_s11;
+                    product_s13 <= weight_s12 * tap_s12;
+                end
+
+                assign weights_s12[tap*WEIGHT_W+:WEIGHT_W]    = weight_s12;
+                assign products_s13[tap*PRODUCT_W+:PRODUCT_W] = product_s13;
+            end
+
+            // SUMS
+            wire [SUM_W-1:0] sum_s17;
+            wire [SUM_WT_W-1:0] sum_wt_s18;
+
+            stn_snr_tree #(
+                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+                .MAX_WIDTH       (MAX_WIDTH),
+                .MAX_HEIGHT      (MAX_HEIGHT),
+                .SEARCH_RANGE    (SEARCH_RANGE),
+                .MAX_READS       (MAX_READS),
+                .ADDR_WIDTH      (ADDR_WIDTH),
+                .COUNT           (TAPS),
+                .IN_W            (WEIGHT_W)
+            ) u_sum (
+                .clk  (clk),
+                .terms(weights_s12),
+                .total(sum_s17)
+            );
+
+            stn_snr_tree #(
+                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+                .MAX_WIDTH       (MAX_WIDTH),
+                .MAX_HEIGHT      (MAX_HEIGHT),
+                .SEARCH_RANGE    (SEARCH_RANGE),
+                .MAX_READS       (MAX_READS),
+                .ADDR_WIDTH      (ADDR_WIDTH),
+                .COUNT           (TAPS),
+                .IN_W            (PRODUCT_W)
+            ) u_sum_wt (
+                .clk  (clk),
+                .terms(products_s13),
+                .total(sum_wt_s18)
+            );
+
+            // NORMALIZE
+            wire [RCP_OUT_W-1:0] norm_rcp_s20;
+            wire [MSB_W-1:0] norm_msb_s20;
+            wire [SUM_WT_W-1:0] sum_wt_s20;
+
+            stn_recip #(
+                .IN_W(SUM_W)
+            ) u_norm_recip (
+                .clk(clk),
+                .x  (sum_s17),
+                .rcp(norm_rcp_s20),
+                .msb(norm_msb_s20)
+            );
+
+            stn_snr_delay #(
+                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+                .MAX_WIDTH       (MAX_WIDTH),
+                .MAX_HEIGHT      (MAX_HEIGHT),
+                .SEARCH_RANGE    (SEARCH_RANGE),
+                .MAX_READS       (MAX_READS),
+                .ADDR_WIDTH      (ADDR_WIDTH),
+                .WIDTH           (SUM_WT_W),
+                .DEPTH           (S_NORM - S_SUM_WT)
+            ) u_sum_wt_delay (
+                .clk     (clk),
+                .data_in (sum_wt_s18),
+                .data_out(sum_wt_s20)
+            );
+
+            // ST * RCP in two halves, then (ST * RCP + 2^(e+16)) >> (e+17)
+            reg [PART_HI_W-1:0] part_hi_s21;
+            reg [PART_LO_W-1:0] part_lo_s21;
+            reg [MSB_W-1:0] msb_s21;
+            reg [QUOT_W-1:0] full_s22;
+            reg [MSB_W-1:0] msb_s22;
+
+            always @(posedge clk) begin
+                part_hi_s21 <= sum_wt_s20[SUM_WT_W-1:SPLIT_W] * norm_rcp_s20;
+                part_lo_s21 <= sum_wt_s20[SPLIT_W-1:0] * norm_rcp_s20;
+                msb_s21 <= norm_msb_s20;
+                full_s22    <= {part_hi_s21, {(SPLIT_W - NORM_SHIFT) {1'b0}}} +
+                    {{(QUOT_W - PART_LO_W) {1'b0}}, part_lo_s21 >> NORM_SHIFT};
+                msb_s22 <= msb_s21;
+            end
+
+            wire [QUOT_W-1:0] quot_s22 = full_s22 >> msb_s22;
+            reg  [HALF_W-1:0] quot_s23;
+            reg               over_s23;
+
+            always @(posedge clk) begin
+                quot_s23 <= quot_s22[HALF_W-1:0];
+                over_s23 <= |quot_s22[QUOT_W-1:HALF_W];
+            end
+
+            // OUTPUT SELECT
+            wire zero_s17 = (sum_s17 == {SUM_W{1'b0}});
+            wire zero_s23;
+            wire [PIX_W-1:0] center_s23;
+
+            stn_snr_delay #(
+                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+                .MAX_WIDTH       (MAX_WIDTH),
+                .MAX_HEIGHT      (MAX_HEIGHT),
+                .SEARCH_RANGE    (SEARCH_RANGE),
+                .MAX_READS       (MAX_READS),
+                .ADDR_WIDTH      (ADDR_WIDTH),
+                .WIDTH           (1),
+                .DEPTH           (S_SHIFT - S_SUM)
+            ) u_zero_delay (
+                .clk     (clk),
+                .data_in (zero_s17),
+                .data_out(zero_s23)
+            );
+
+            stn_snr_delay #(
+                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+                .MAX_WIDTH       (MAX_WIDTH),
+                .MAX_HEIGHT      (MAX_HEIGHT),
+                .SEARCH_RANGE    (SEARCH_RANGE),
+                .MAX_READS       (MAX_READS),
+                .ADDR_WIDTH      (ADDR_WIDTH),
+                .WIDTH           (PIX_W),
+                .DEPTH           (S_SHIFT - S_WEIGHT)
+            ) u_center_delay (
+                .clk     (clk),
+                .data_in (win_s12[CENTER*PIX_W+:PIX_W]),
+                .data_out(center_s23)
+            );
+
+            wire [PIX_W-1:0] mean_s23 = quot_s23[HALF_W-1:1] + {{(PIX_W - 1) {1'b0}}, quot_s23[0]};
+            reg  [PIX_W-1:0] pixel_s24;
+
+            always @(posedge clk) begin
+                if (!enable_s23 || zero_s23) begin
+                    pixel_s24 <= center_s23;
+                end else if (over_s23 || (&quot_s23)) begin
+                    pixel_s24 <= PIX_MAX;
+                end else begin
+                    pixel_s24 <= mean_s23;
+                end
+            end
+
+            assign pixels_core[px*PIX_W+:PIX_W] = pixel_s24;
+        end
+    endgenerate
+
+    // OUTPUT
+    generate
+        if (PAD > 0) begin : g_pad
+            stn_snr_delay #(
+                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+                .MAX_WIDTH       (MAX_WIDTH),
+                .MAX_HEIGHT      (MAX_HEIGHT),
+                .SEARCH_RANGE    (SEARCH_RANGE),
+                .MAX_READS       (MAX_READS),
+                .ADDR_WIDTH      (ADDR_WIDTH),
+                .WIDTH           (BEAT_W),
+                .DEPTH           (PAD)
+            ) u_pad_delay (
+                .clk     (clk),
+                .data_in (pixels_core),
+                .data_out(snr_data)
+            );
+        end else begin : g_direct
+            assign snr_data = pixels_core;
+        end
+    endgenerate
+
+endmodule
