@@ -10,21 +10,20 @@ module stn_lut_interp #(
     output reg  [     OUT_W-1:0] value
 );
 
-    localparam KNOT_AW = 5;
     localparam FRAC_W = 8;
     localparam STEP_W = ENTRY_W + 1;  // signed knot difference
     localparam SUM_W = ENTRY_W + FRAC_W + 2;
     localparam [SUM_W-1:0] ROUND = {{(SUM_W - 1) {1'b0}}, 1'b1} << (ROUND_SHIFT - 1);
 
     // KNOT SELECT
-    wire [KNOT_AW-1:0] knot_lo = {1'b0, index[11:8]};
-    wire [KNOT_AW-1:0] knot_hi = knot_lo + 1'b1;
-    wire [ENTRY_W-1:0] base_lo = table_in[knot_lo*ENTRY_W+:ENTRY_W];
-    wire [ENTRY_W-1:0] base_hi = table_in[knot_hi*ENTRY_W+:ENTRY_W];
+    wire [           3:0] knot = index[11:8];
+    wire [16*ENTRY_W-1:0] upper = table_in[17*ENTRY_W-1:ENTRY_W];  // knots 1 to 16
+    wire [   ENTRY_W-1:0] base_lo = table_in[knot*ENTRY_W+:ENTRY_W];
+    wire [   ENTRY_W-1:0] base_hi = upper[knot*ENTRY_W+:ENTRY_W];
 
-    reg  [ENTRY_W-1:0] base_s1;
-    reg  [ STEP_W-1:0] step_s1;
-    reg  [ FRAC_W-1:0] frac_s1;
+    reg  [   ENTRY_W-1:0] base_s1;
+    reg  [    STEP_W-1:0] step_s1;
+    reg  [    FRAC_W-1:0] frac_s1;
 
     always @(posedge clk) begin
         base_s1 <= base_lo;
