@@ -2,6 +2,9 @@
 // Included inside a module body after its parameters PIXELS_PER_CLOCK,
 // MAX_WIDTH, MAX_HEIGHT, SEARCH_RANGE, MAX_READS and ADDR_WIDTH.
 
+// Every unit includes the whole table and uses a part of it.
+/* verilator lint_off UNUSEDPARAM */
+
 // PIXELS AND STREAMS
 localparam PIX_W        = 12;
 localparam PPC          = PIXELS_PER_CLOCK;
@@ -156,3 +159,5 @@ localparam SIDE_W            = SIDE_POISON + 1;
 localparam OUT_FIFO_DEPTH    = 64;                  // beats, stn_tnr output FIFO
 localparam WR_IN_DEPTH       = 64;                  // beats, stn_wr input FIFO
 localparam FREE_W            = 8;
+
+/* verilator lint_on UNUSEDPARAM */
