@@ -17,9 +17,12 @@ P_reads16   := MAX_READS=16
 P_range1    := SEARCH_RANGE=1
 P_range3    := SEARCH_RANGE=3
 
-.PHONY: all lint lint-verilator lint-slang test elab synth mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test elab synth mutants clean
 
 all: lint test elab
+
+# The README's test command: everything CI runs
+ci: lint test elab mutants
 
 lint: lint-verilator lint-slang
 
@@ -42,6 +45,10 @@ print-params:
 
 test:
 	$(PYTHON) dv/run_tests.py --list dv/tests/ci.txt
+
+# Deliberate one-line faults of the units whose own tests pass
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py
 
 include tools/flow.mk
 

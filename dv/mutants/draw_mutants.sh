@@ -1,0 +1,25 @@
+#!/usr/bin/env bash
+# Draws one-line RTL faults into the mutant table. Later draws only add rows.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+seed_name=${1:?seed name}
+count=${2:-30}
+table=dv/mutants/mutants.tsv
+work=build/mutants
+mkdir -p "$work"
+
+python3 dv/mutants/mutant_ops.py rtl/units/*.v > "$work/candidates.tsv"
+seed_file="$work/seed.$seed_name"
+yes "$seed_name" | head -c 65536 > "$seed_file"
+
+[ -f "$table" ] || printf 'id\tclass\tfile\tline\tunit\told\tnew\ttest\n' > "$table"
+next=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+for class in control data; do
+  grep "^$class"$'\t' "$work/candidates.tsv" | shuf -n $(( count / 2 )) --random-source="$seed_file"
+done | sort -t$'\t' -k2,2 -k3,3n | while IFS=$'\t' read -r class file line unit old new; do
+  test=$(python3 -c "import sys; sys.path.insert(0, 'dv/mutants'); import mutant_ops; print(mutant_ops.UNIT_TESTS['$unit'])")
+  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$class" "$file" "$line" "$unit" "$old" "$new" "$test" >> "$table"
+  next=$(( next + 1 ))
+done
+echo "table: $table, $(( $(tail -n +2 "$table" | wc -l) )) rows"
