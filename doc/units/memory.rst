@@ -28,8 +28,9 @@ Module               Contents
 Queue             Depth                        Holds
 ================= ============================ ===========================================
 writer input      WR_IN_DEPTH (64) beats       output beats with ctx, sof, eol, eof, flag
-W data            32 words                     packed words with ``wlast``
+W data            32 words                     packed words
 descriptors       8 bursts                     bursts complete in the W data FIFO
+burst lengths     WR_OUTSTANDING (8) bursts    ``awlen`` of every loaded burst, for ``wlast``
 response info     WR_OUTSTANDING (8) bursts    ctx, buffer, row, row end, frame end
 responses         WR_OUTSTANDING (8)           error bit of each B response
 jobs              3                            one per frame start
@@ -63,7 +64,9 @@ The AW register is loaded from the descriptor queue when the response-info FIFO
 has room. A burst counts against WR_OUTSTANDING from that load until its response
 is handled, so at most 8 bursts await a B response. W words are sent only while
 the count of accepted AW minus finished W bursts is above zero, so W never runs
-ahead of its address. ``bready`` is high outside reset and every response is
+ahead of its address. ``wlast`` comes from a beat counter and the burst-length
+queue rather than from the data FIFO, which keeps that FIFO at 4,096 bits, the
+largest array synthesis accepts in flops. ``bready`` is high outside reset and every response is
 queued.
 
 A response is handled when it reaches the head of its queue. ``wr_err`` pulses

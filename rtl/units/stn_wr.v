@@ -55,7 +55,7 @@ module stn_wr #(
     localparam BA_W = ADDR_WIDTH - 4;
     localparam IN_W = BEAT_W + 5;  // {flag, eof, eol, sof, ctx, pixels}
     localparam IN_LW = $clog2(WR_IN_DEPTH + 1);
-    localparam WDATA_DEPTH = 32;  // two full bursts
+    localparam WDATA_DEPTH = 32;  // two full bursts, 4,096 bits at most in flops
     localparam DESC_DEPTH = 8;
     localparam INFO_W = 1 + 1 + HEIGHT_W + 1 + 1;  // {ctx, buffer, row, row end, frame end}
     localparam DESC_W = BA_W + 4 + INFO_W;
@@ -173,7 +173,6 @@ module stn_wr #(
     wire                word_valid;
     wire                word_ready;
     wire [  AXI_DW-1:0] word_data;
-    wire                word_last;
     wire                desc_valid;
     wire                desc_ready;
     wire [    BA_W-1:0] desc_addr;
@@ -213,7 +212,6 @@ module stn_wr #(
         .word_valid    (word_valid),
         .word_ready    (word_ready),
         .word_data     (word_data),
-        .word_last     (word_last),
         .desc_valid    (desc_valid),
         .desc_ready    (desc_ready),
         .desc_addr     (desc_addr),
@@ -233,21 +231,21 @@ module stn_wr #(
     // W DATA FIFO
     wire                             wq_valid;
     wire                             wq_ready;
-    wire [                 AXI_DW:0] wq_out;
+    wire [               AXI_DW-1:0] wq_out;
 
     /* verilator lint_off UNUSEDSIGNAL */
     wire [$clog2(WDATA_DEPTH+1)-1:0] wq_level;  // flow follows valid and ready only
     /* verilator lint_on UNUSEDSIGNAL */
 
     stn_fifo #(
-        .DATA_W(AXI_DW + 1),
+        .DATA_W(AXI_DW),
         .DEPTH (WDATA_DEPTH)
     ) u_wdata (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (word_valid),
         .in_ready (word_ready),
-        .in_data  ({word_last, word_data}),
+        .in_data  (word_data),
         .out_valid(wq_valid),
         .out_ready(wq_ready),
         .out_data (wq_out),
@@ -320,27 +318,60 @@ module stn_wr #(
     assign m_axi_awprot  = 3'b000;
 
     // W CHANNEL
-    // W beats of a burst go out only after its address, in burst order.
-    reg [CREDIT_W-1:0] w_bursts;
+    // W beats of a burst go out only after its address, in burst order. The burst
+    // lengths wait in their own queue, which keeps the W data FIFO at 128 bits.
+    reg  [CREDIT_W-1:0] w_bursts;
+    reg  [         3:0] w_beat;
+    wire [         3:0] wlen_out;
+    wire                wlen_valid;
 
-    wire aw_done = aw_valid_q && m_axi_awready;
-    wire w_done = m_axi_wvalid && m_axi_wready && m_axi_wlast;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire                wlen_room;  // never full, one entry per loaded burst
+    wire [CREDIT_W-1:0] wlen_level;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    wire                aw_done = aw_valid_q && m_axi_awready;
+    wire                w_go = wq_valid && wlen_valid && (w_bursts != {CREDIT_W{1'b0}});
+    wire                w_take = w_go && m_axi_wready;
+    wire                w_last = (w_beat == wlen_out);
+    wire                w_done = w_take && w_last;
+
+    stn_fifo #(
+        .DATA_W(4),
+        .DEPTH (WR_OUTSTANDING)
+    ) u_wlen (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (aw_load),
+        .in_ready (wlen_room),
+        .in_data  (dq_out[INFO_W+:4]),
+        .out_valid(wlen_valid),
+        .out_ready(w_done),
+        .out_data (wlen_out),
+        .level    (wlen_level)
+    );
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             w_bursts <= {CREDIT_W{1'b0}};
-        end else if (aw_done && !w_done) begin
-            w_bursts <= w_bursts + 1'b1;
-        end else if (!aw_done && w_done) begin
-            w_bursts <= w_bursts - 1'b1;
+            w_beat   <= 4'd0;
+        end else begin
+            if (aw_done && !w_done) begin
+                w_bursts <= w_bursts + 1'b1;
+            end else if (!aw_done && w_done) begin
+                w_bursts <= w_bursts - 1'b1;
+            end
+            if (w_take) begin
+                w_beat <= w_last ? 4'd0 : (w_beat + 1'b1);
+            end
         end
     end
 
-    assign m_axi_wvalid = wq_valid && (w_bursts != {CREDIT_W{1'b0}});
-    assign m_axi_wdata  = wq_out[AXI_DW-1:0];
-    assign m_axi_wlast  = wq_out[AXI_DW];
+    assign m_axi_wvalid = w_go;
+    assign m_axi_wdata  = wq_out;
+    assign m_axi_wlast  = w_last;
     assign m_axi_wstrb  = {AXI_BYTES{1'b1}};
-    assign wq_ready     = m_axi_wready && (w_bursts != {CREDIT_W{1'b0}});
+    assign wq_ready     = w_take;
 
     // B CHANNEL
     wire                                bi_valid;

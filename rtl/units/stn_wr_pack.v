@@ -25,7 +25,6 @@ module stn_wr_pack #(
     word_valid,
     word_ready,
     word_data,
-    word_last,
     desc_valid,
     desc_ready,
     desc_addr,
@@ -72,7 +71,6 @@ module stn_wr_pack #(
     output wire word_valid;
     input wire word_ready;
     output wire [AXI_DW-1:0] word_data;
-    output wire word_last;
     output wire desc_valid;
     input wire desc_ready;
     output wire [BA_W-1:0] desc_addr;
@@ -188,7 +186,6 @@ module stn_wr_pack #(
     assign in_ready       = absorb;
     assign word_valid     = emit;
     assign word_data      = acc[AXI_DW-1:0];
-    assign word_last      = burst_end;
     assign desc_valid     = emit && burst_end;
     assign desc_addr      = burst_addr;
     assign desc_len       = burst_count;
