@@ -11,11 +11,12 @@ We register the window once on entry and delay one copy of it to the product
 stage, because the P lanes share most of its columns. The distances, ratios and
 weights are per tap and live in the lanes.
 
-The context bit of every beat travels down the pipeline with it. Each stage
-that reads a table (NOISE, RANGE, SPATIAL_W or SPATIAL_EN) picks the context
-with the bit of the beat it is working on. A frame's context is not reloaded
-while its beats are in flight, so beats of two frames can follow each other
-with no gap.
+The context bit of every beat travels down the pipeline with it. Each field
+(NOISE, RANGE, SPATIAL_W and SPATIAL_EN) is picked from the two contexts with
+the bit of the beat one stage before the field is used, and the pick is
+registered. The select and its fan-out then stay out of the multiply stages.
+A frame's context is not reloaded while its beats are in flight, so beats of
+two frames can follow each other with no gap.
 
 Ports
 -----

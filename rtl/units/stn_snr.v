@@ -112,11 +112,11 @@ module stn_snr #(
 
     // INPUT REGISTER
     reg [WIN_W-1:0] win_s1;
-    reg [S_SHIFT:S_IN] ctx_q;  // context bit of the beat at each stage
+    reg [S_SHIFT-1:S_IN] ctx_q;  // context bit of the beat at each stage
 
     always @(posedge clk) begin
         win_s1 <= band_win_data;
-        ctx_q  <= {ctx_q[S_SHIFT-1:S_IN], band_win_side[SIDE_CTX]};
+        ctx_q  <= {ctx_q[S_SHIFT-2:S_IN], band_win_side[SIDE_CTX]};
     end
 
     wire [WIN_W-1:0] win_s12;
@@ -138,30 +138,38 @@ module stn_snr #(
 
     // CONTEXT FIELDS
     // A context is never reloaded while beats of its frame are in flight, so each
-    // stage selects its fields with the context bit that travels with the beat.
-    // Geometry, addresses and the temporal fields are not used here.
+    // field is picked with the context bit of the beat one stage before its use.
+    // The pick is registered to keep the select and its fan-out out of the
+    // multiply stages. Geometry, addresses and the temporal fields are not used.
     /* verilator lint_off UNUSEDSIGNAL */
     wire [CFG_W-1:0] cfg_ctx0 = regs_cfg[0+:CFG_W];
     wire [CFG_W-1:0] cfg_ctx1 = regs_cfg[CFG_W+:CFG_W];
     /* verilator lint_on UNUSEDSIGNAL */
 
-    wire [NOISE_N*NOISE_WW-1:0] noise_s1 = ctx_q[S_IN] ?
-        cfg_ctx1[CFG_NOISE_LSB+:NOISE_N*NOISE_WW] : cfg_ctx0[CFG_NOISE_LSB+:NOISE_N*NOISE_WW];
-    wire [RANGE_N*RANGE_WW-1:0] range_s9 = ctx_q[S_RATIO] ?
-        cfg_ctx1[CFG_RANGE_LSB+:RANGE_N*RANGE_WW] : cfg_ctx0[CFG_RANGE_LSB+:RANGE_N*RANGE_WW];
-    wire [RANGE_WW-1:0] range_last_s11 = ctx_q[S_RANGE] ?
-        cfg_ctx1[CFG_RANGE_LSB+(RANGE_N-1)*RANGE_WW+:RANGE_WW] :
-        cfg_ctx0[CFG_RANGE_LSB+(RANGE_N-1)*RANGE_WW+:RANGE_WW];
-    wire [SPATIAL_N*SPATIAL_WW-1:0] spatial_s11 = ctx_q[S_RANGE] ?
-        cfg_ctx1[CFG_SPATIAL_LSB+:SPATIAL_N*SPATIAL_WW] :
-        cfg_ctx0[CFG_SPATIAL_LSB+:SPATIAL_N*SPATIAL_WW];
-    wire enable_s23 = ctx_q[S_SHIFT] ? cfg_ctx1[CFG_SPATIAL_EN] : cfg_ctx0[CFG_SPATIAL_EN];
+    reg [NOISE_N*NOISE_WW-1:0] noise_s1;
+    reg [RANGE_N*RANGE_WW-1:0] range_s9;
+    reg [RANGE_WW-1:0] range_last_s11;
+    reg [SPATIAL_N*SPATIAL_WW-1:0] spatial_s11;
+    reg enable_s23;
+
+    always @(posedge clk) begin
+        noise_s1 <= band_win_side[SIDE_CTX] ? cfg_ctx1[CFG_NOISE_LSB+:NOISE_N*NOISE_WW] :
+            cfg_ctx0[CFG_NOISE_LSB+:NOISE_N*NOISE_WW];
+        range_s9 <= ctx_q[S_RATIO-1] ? cfg_ctx1[CFG_RANGE_LSB+:RANGE_N*RANGE_WW] :
+            cfg_ctx0[CFG_RANGE_LSB+:RANGE_N*RANGE_WW];
+        range_last_s11 <= ctx_q[S_RANGE-1] ?
+            cfg_ctx1[CFG_RANGE_LSB+(RANGE_N-1)*RANGE_WW+:RANGE_WW] :
+            cfg_ctx0[CFG_RANGE_LSB+(RANGE_N-1)*RANGE_WW+:RANGE_WW];
+        spatial_s11 <= ctx_q[S_RANGE-1] ? cfg_ctx1[CFG_SPATIAL_LSB+:SPATIAL_N*SPATIAL_WW] :
+            cfg_ctx0[CFG_SPATIAL_LSB+:SPATIAL_N*SPATIAL_WW];
+        enable_s23 <= ctx_q[S_SHIFT-1] ? cfg_ctx1[CFG_SPATIAL_EN] : cfg_ctx0[CFG_SPATIAL_EN];
+    end
 
     // saturated range weight, 16 * RANGE[16]
     wire [RANGE_W-1:0] range_top_s11 = {range_last_s11, {RANGE_TOP_SHIFT{1'b0}}};
 
     // PIXELS
-    wire [BEAT_W-1:0] pixels_core;
+    wire [ BEAT_W-1:0] pixels_core;
 
     genvar px;
     genvar tap;
