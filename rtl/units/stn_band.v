@@ -121,6 +121,8 @@ module stn_band #(
     wire [           CNT_W-1:0] ref_rows_started;
     wire [           CNT_W-1:0] ref_rows_done;
     wire [           CNT_W-1:0] ref_rp_started;
+    wire                        ref_row_open;
+    wire [          REF_RW-1:0] ref_row_slot;
     wire [         RING_AW-1:0] ref_mc_addr;
     wire [REF_ROWS*ENTRY_W-1:0] ref_rdata;
     wire [        MC_LVL_W-1:0] mc_in_flight;
@@ -225,6 +227,8 @@ module stn_band #(
         .ref_rows_started (ref_rows_started),
         .ref_rows_done    (ref_rows_done),
         .ref_rp_started   (ref_rp_started),
+        .ref_row_open     (ref_row_open),
+        .ref_row_slot     (ref_row_slot),
         .ref_mc_req       (ref_mc_req),
         .ref_mc_addr      (ref_mc_addr),
         .ref_rdata        (ref_rdata),

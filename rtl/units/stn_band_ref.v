@@ -27,6 +27,8 @@ module stn_band_ref #(
     ref_rows_started,
     ref_rows_done,
     ref_rp_started,
+    ref_row_open,
+    ref_row_slot,
     ref_mc_req,
     ref_mc_addr,
     ref_rdata,
@@ -57,6 +59,8 @@ module stn_band_ref #(
     output reg [CNT_W-1:0] ref_rows_started;
     output reg [CNT_W-1:0] ref_rows_done;
     output reg [CNT_W-1:0] ref_rp_started;
+    output reg ref_row_open;
+    output reg [REF_RW-1:0] ref_row_slot;
     input wire [REF_ROWS-1:0] ref_mc_req;
     input wire [RING_AW-1:0] ref_mc_addr;
     output wire [REF_ROWS*ENTRY_W-1:0] ref_rdata;
@@ -69,9 +73,7 @@ module stn_band_ref #(
     localparam [CNT_W-1:0] PROXY_ROWS = RPROXY_ROWS[CNT_W-1:0];
 
     // ROW STATE
-    reg                 row_open;
     reg                 row_odd;
-    reg  [  REF_RW-1:0] row_slot;
     reg  [  REF_RW-1:0] next_slot;
     reg  [ RING_AW-1:0] entry_idx;
     reg  [REF_ROWS-1:0] row_poison;
@@ -83,34 +85,34 @@ module stn_band_ref #(
     wire                rp_free = (rp_used < PROXY_ROWS);
     wire                next_odd = ref_rows_started[0];
 
-    assign band_fill_ready = row_open || (ring_free && (!next_odd || rp_free));
+    assign band_fill_ready = ref_row_open || (ring_free && (!next_odd || rp_free));
 
     wire              accept = rd_fill_valid && band_fill_ready;
-    wire              row_start = accept && !row_open;
-    wire [REF_RW-1:0] slot_now = row_open ? row_slot : next_slot;
-    wire              odd_now = row_open ? row_odd : next_odd;
+    wire              row_start = accept && !ref_row_open;
+    wire [REF_RW-1:0] slot_now = ref_row_open ? ref_row_slot : next_slot;
+    wire              odd_now = ref_row_open ? row_odd : next_odd;
 
     // Flush clears every count at once, because nothing is in flight on this side.
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            row_open         <= 1'b0;
+            ref_row_open     <= 1'b0;
             row_odd          <= 1'b0;
-            row_slot         <= {REF_RW{1'b0}};
+            ref_row_slot     <= {REF_RW{1'b0}};
             next_slot        <= {REF_RW{1'b0}};
             entry_idx        <= {RING_AW{1'b0}};
             ref_rows_started <= {CNT_W{1'b0}};
             ref_rp_started   <= {CNT_W{1'b0}};
         end else if (regs_flush) begin
-            row_open         <= 1'b0;
+            ref_row_open     <= 1'b0;
             row_odd          <= 1'b0;
-            row_slot         <= {REF_RW{1'b0}};
+            ref_row_slot     <= {REF_RW{1'b0}};
             next_slot        <= {REF_RW{1'b0}};
             entry_idx        <= {RING_AW{1'b0}};
             ref_rows_started <= {CNT_W{1'b0}};
             ref_rp_started   <= {CNT_W{1'b0}};
         end else begin
             if (row_start) begin
-                row_slot         <= next_slot;
+                ref_row_slot     <= next_slot;
                 row_odd          <= next_odd;
                 next_slot        <= (next_slot == LAST_SLOT) ? {REF_RW{1'b0}} : next_slot + 1'b1;
                 ref_rows_started <= ref_rows_started + 1'b1;
@@ -119,7 +121,7 @@ module stn_band_ref #(
                 end
             end
             if (accept) begin
-                row_open  <= !rd_fill_eol;
+                ref_row_open <= !rd_fill_eol;
                 entry_idx <= rd_fill_eol ? {RING_AW{1'b0}} : entry_idx + 1'b1;
             end
         end
