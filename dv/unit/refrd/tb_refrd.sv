@@ -239,6 +239,13 @@ module tb_refrd #(
         $finish;
     endtask
 
+    // free-running row counts: a minus b modulo 2^CNT_W
+    function automatic int cnt_diff(int a, logic [CNT_W-1:0] b);
+        logic [CNT_W-1:0] d;
+        d = CNT_W'(a) - b;
+        return int'(d);
+    endfunction
+
     function automatic int entries_per_row(int w);
         return (w + E - 1) / E;
     endfunction
@@ -514,7 +521,7 @@ module tb_refrd #(
                             why = {why, $sformatf(" row read before its writes completed (seq %0d rows %0d)",
                                                   wr_seq[b], wr_rows[b])};
                         end
-                        if (!((CNT_W'(rows_started) - band_ref_released) < REF_ROWS)) begin
+                        if (!(cnt_diff(rows_started, band_ref_released) < REF_ROWS)) begin
                             ok = 1'b0;
                             why = {why, $sformatf(" row started without a free ring row (%0d started, %0d released)",
                                                   rows_started, band_ref_released)};
@@ -525,7 +532,7 @@ module tb_refrd #(
                         end
                         row_bad[key2(j, ar_row)] = query_bit[b][ar_row];
                         if (!started[j+1]) n_spec_rows++;
-                        if ((CNT_W'(rows_started) - band_ref_released) == REF_ROWS - 1) n_ring_full++;
+                        if (cnt_diff(rows_started, band_ref_released) == REF_ROWS - 1) n_ring_full++;
                         query_ok[b][ar_row] = 1'b0;
                         rows_started++;
                     end
