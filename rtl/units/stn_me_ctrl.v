@@ -133,10 +133,11 @@ module stn_me_ctrl #(
     output reg me_row_poison;
     output reg me_row_vpar;
 
-    // FRAME CONTEXT
+    // SEQUENCER STATE
     reg  [                  2:0] me_state;
-    reg  [            CNT_W-1:0] me_srch_cnt;
+    reg  [            CNT_W-1:0] me_srch_cnt;  // rows whose search has started
 
+    // FRAME CONTEXT
     wire [                  1:0] cp_attr = me_cp_attr[me_srch_cnt[0]*2+:2];
     wire                         cp_sof = cp_attr[0];
     wire                         cp_ctx = cp_attr[1];
