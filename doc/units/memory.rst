@@ -134,9 +134,17 @@ hold:
 - ``wr_buf_seq`` of the job's buffer equals the job's SEQ and its
   ``wr_buf_rows`` is above q,
 - rows started since the flush minus ``band_ref_released`` is below REF_ROWS,
-- ``regs_spec_stop`` is low or a later job exists, which means the target frame
-  has started,
+- a later job exists, which means the target frame has started, or
+  ``regs_spec_stop`` is low and q is below 2·RPROXY_ROWS (16 at R = 2),
 - both row queues have room.
+
+The limit on speculative rows comes from the band. Without a search running it
+takes only RPROXY_ROWS reference pairs, so rows started past 2·RPROXY_ROWS
+would wait in the fetch with ``rd_busy`` high. A reconfiguring frame waits for
+``rd_busy`` low with no frame open, so such rows would stall it for good. With
+the limit, every speculative row reaches the ring and ``rd_busy`` falls. Note
+that a read error on one of these rows sets ERR_STATUS.READ_ERR before the
+target frame starts.
 
 A start raises ``rd_bad_req`` with the buffer and row. On ``wr_bad_ack`` the row
 goes into the row-command queue and, with its bad bit, into the rows-in-flight

@@ -60,6 +60,7 @@ module stn_refrd #(
     localparam INFO_DEPTH = MAX_READS + 2;
     localparam INFO_W = 1 + STRIDE_W + NE_W + LASTG_W;
     localparam INFO_LW = $clog2(INFO_DEPTH + 1);
+    localparam SPEC_ROWS = 2 * RPROXY_ROWS;
     localparam ROW_IDLE = 1'b0;
     localparam ROW_QUERY = 1'b1;
 
@@ -216,9 +217,12 @@ module stn_refrd #(
     wire ring_free = (ring_used < REF_ROWS[CNT_W-1:0]);
     wire row_written = (buf_seq == head_seq) && (buf_rows > row_index);
 
-    // A later job means the target frame of the head job has started.
+    // A later job means the target frame of the head job has started. Until then the
+    // job fetches at most 2 x RPROXY_ROWS rows, which the band takes without a search
+    // running, so rd_busy can fall while no frame is open.
     wire target_started = (job_level > 2'd1);
-    wire spec_ok = !regs_spec_stop || target_started;
+    wire spec_room = (row_index < SPEC_ROWS[HEIGHT_W-1:0]);
+    wire spec_ok = target_started || (!regs_spec_stop && spec_room);
 
     wire row_go = (row_state == ROW_IDLE) && head_live && head_loaded && row_written && ring_free &&
                   spec_ok && cmd_in_ready && info_in_ready;
