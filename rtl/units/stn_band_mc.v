@@ -539,7 +539,17 @@ module stn_band_mc #(
         end
     end
 
-    wire [ENTRY_W-1:0] read_entry = ref_rdata[slot_r1*ENTRY_W+:ENTRY_W];
+    // The slot count is not a power of two, so the row is picked by a one-hot select.
+    reg     [ENTRY_W-1:0] read_entry;
+    integer               slot_sel;
+
+    always @* begin
+        read_entry = {ENTRY_W{1'b0}};
+        for (slot_sel = 0; slot_sel < REF_ROWS; slot_sel = slot_sel + 1) begin
+            read_entry = read_entry |
+                ({ENTRY_W{slot_r1 == slot_sel[REF_RW-1:0]}} & ref_rdata[slot_sel*ENTRY_W+:ENTRY_W]);
+        end
+    end
 
     always @(posedge clk) begin
         if (low_r1) begin

@@ -54,6 +54,7 @@ module stn_band_out #(
     localparam BLOCK_PIX = 8;
     localparam BLOCK_W = BLOCK_PIX * PIX_W;
     localparam BEATS_PER_BLOCK = BLOCK_PIX / PPC;
+    localparam BLOCK_BEAT_W = $clog2(BEATS_PER_BLOCK);
     localparam [CNT_W-1:0] CUR_LAST_RELEASE = 5;  // rows H-5..H-1
     localparam integer REF_LAST_I = 2 * SEARCH_RANGE + 1;
     localparam [CNT_W-1:0] REF_LAST_RELEASE = REF_LAST_I[CNT_W-1:0];  // rows H-1-2R..H-1
@@ -91,33 +92,33 @@ module stn_band_out #(
     output wire frame_done;
 
     // CURRENT ENTRY
-    reg        entry_valid;
-    reg        entry_first;
-    reg        entry_last;
-    reg        entry_sof;
-    reg        entry_frame_end;
-    reg        entry_cur_release;
-    reg        entry_ref_release;
-    reg        entry_block_end;
-    reg        entry_ctx;
-    reg        entry_ref_present;
-    reg        entry_flag;
-    reg  [1:0] entry_last_beat;
-    reg  [1:0] beat;
+    reg                     entry_valid;
+    reg                     entry_first;
+    reg                     entry_last;
+    reg                     entry_sof;
+    reg                     entry_frame_end;
+    reg                     entry_cur_release;
+    reg                     entry_ref_release;
+    reg                     entry_block_end;
+    reg                     entry_ctx;
+    reg                     entry_ref_present;
+    reg                     entry_flag;
+    reg  [             1:0] entry_last_beat;
+    reg  [             1:0] beat;
 
     // BEAT CONTROL
-    reg        out_valid;
-    wire       out_free = !out_valid || tnr_credit;
-    wire       beat_ready = entry_valid && (entry_last || win_valid) && mc_valid;
-    wire       prepare = beat_ready && out_free;
-    wire       beat_last = entry_last ? (beat == entry_last_beat) : (beat == 2'd3);
-    wire       row_last = beat_last && entry_last;
+    reg                     out_valid;
+    wire                    out_free = !out_valid || tnr_credit;
+    wire                    beat_ready = entry_valid && (entry_last || win_valid) && mc_valid;
+    wire                    prepare = beat_ready && out_free;
+    wire                    beat_last = entry_last ? (beat == entry_last_beat) : (beat == 2'd3);
+    wire                    row_last = beat_last && entry_last;
 
-    wire [1:0] block_beat = beat & (BEATS_PER_BLOCK[1:0] - 2'd1);
-    wire       block_last = (block_beat == BEATS_PER_BLOCK[1:0] - 2'd1) || beat_last;
+    wire [BLOCK_BEAT_W-1:0] block_beat = beat[BLOCK_BEAT_W-1:0];
+    wire                    block_last = (&block_beat) || beat_last;
 
-    wire       load_next = prepare && beat_last && (!entry_last || win_valid);
-    wire       load_idle = !entry_valid && win_valid;
+    wire                    load_next = prepare && beat_last && (!entry_last || win_valid);
+    wire                    load_idle = !entry_valid && win_valid;
 
     assign win_pop = load_next || load_idle;
     assign mc_pop  = prepare && block_last;

@@ -218,7 +218,7 @@ module stn_band_ref #(
             rp_valid_s2 <= wr_valid_s1 && wr_odd_s1;
             if (wr_valid_s1 && wr_odd_s1) begin
                 rp_eol_s2    <= wr_eol_s1;
-                rp_poison_s2 <= wr_eol_s1 && (wr_poison_s1 || row_poison[pair_slot_s1]);
+                rp_poison_s2 <= wr_eol_s1 && (wr_poison_s1 || |(row_poison & ref_pair_req));
                 rp_slot_s2   <= pair_slot_s1;
             end
         end
@@ -230,8 +230,19 @@ module stn_band_ref #(
         end
     end
 
-    assign band_rp_valid  = rp_valid_s2;
-    assign band_rp_data   = {rp_odd_s2, ref_rdata[rp_slot_s2*ENTRY_W+:ENTRY_W]};
+    assign band_rp_valid = rp_valid_s2;
+    // The slot count is not a power of two, so the row is picked by a one-hot select.
+    reg     [ENTRY_W-1:0] rp_even_s2;
+    integer               slot;
+
+    always @* begin
+        rp_even_s2 = {ENTRY_W{1'b0}};
+        for (slot = 0; slot < REF_ROWS; slot = slot + 1) begin
+            rp_even_s2 = rp_even_s2 | ({ENTRY_W{rp_slot_s2 == slot[REF_RW-1:0]}} & ref_rdata[slot*ENTRY_W+:ENTRY_W]);
+        end
+    end
+
+    assign band_rp_data   = {rp_odd_s2, rp_even_s2};
     assign band_rp_eol    = rp_eol_s2;
     assign band_rp_poison = rp_poison_s2;
 
