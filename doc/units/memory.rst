@@ -33,9 +33,9 @@ descriptors       8 bursts                     bursts complete in the W data FIF
 burst lengths     WR_OUTSTANDING (8) bursts    ``awlen`` of every loaded burst, for ``wlast``
 response info     WR_OUTSTANDING (8) bursts    ctx, buffer, row, row end, frame end
 responses         WR_OUTSTANDING (8)           error bit of each B response
-jobs              3                            one per frame start
+jobs              4                            one per frame start, three at most in use
 row commands      2                            row address and stride
-rows in flight    MAX_READS + 2                bad bit, stride, entry count, last group
+rows in flight    MAX_READS                    bad bit, stride, entry count, last group
 ================= ============================ ===========================================
 
 Writeback

@@ -53,11 +53,12 @@ module stn_refrd #(
     localparam NE_W = (RING_AW > 0) ? RING_AW : 1;  // last entry index of a row
     localparam LASTG_W = (PPC > 1) ? $clog2(PPC) : 1;  // last 4-pixel group of the last entry
     localparam ENTRY_SH = $clog2(ENTRY_PIX);
-    localparam JOB_DEPTH = 3;
+    localparam JOB_DEPTH = 4;  // three at most, rounded up to a power of two
+    localparam JOB_LW = $clog2(JOB_DEPTH + 1);
     localparam JOB_W = 1 + FSEQ_W + HEIGHT_W + STRIDE_W + NE_W + LASTG_W + BA_W;
     localparam CMD_DEPTH = 2;
     localparam CMD_W = BA_W + STRIDE_W;
-    localparam INFO_DEPTH = MAX_READS + 2;
+    localparam INFO_DEPTH = MAX_READS;  // more rows could not have a burst open
     localparam INFO_W = 1 + STRIDE_W + NE_W + LASTG_W;
     localparam INFO_LW = $clog2(INFO_DEPTH + 1);
     localparam SPEC_ROWS = 2 * RPROXY_ROWS;
@@ -163,7 +164,7 @@ module stn_refrd #(
     wire job_valid;
     wire job_pop;
     wire [JOB_W-1:0] job_out;
-    wire [1:0] job_level;
+    wire [JOB_LW-1:0] job_level;
     // At most three frames have a job at once, so the queue never refuses one.
     /* verilator lint_off UNUSEDSIGNAL */
     wire job_in_ready;
@@ -220,7 +221,7 @@ module stn_refrd #(
     // A later job means the target frame of the head job has started. Until then the
     // job fetches at most 2 x RPROXY_ROWS rows, which the band takes without a search
     // running, so rd_busy can fall while no frame is open.
-    wire target_started = (job_level > 2'd1);
+    wire target_started = (job_level > {{(JOB_LW - 1) {1'b0}}, 1'b1});
     wire spec_room = (row_index < SPEC_ROWS[HEIGHT_W-1:0]);
     wire spec_ok = target_started || (!regs_spec_stop && spec_room);
 
