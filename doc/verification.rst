@@ -369,6 +369,7 @@ Option           Meaning
 ``--keep``       keep the case folders of passing tests
 ``--seed N``     simulator seed (default 1)
 ``--rtl FILE``   file list of the design (default rtl/stn_top.f)
+``--cases DIR``  folder for the case folders (default build/cases)
 ``PATTERN``      run only tests whose name contains or matches a pattern
 ================ ====================================================================
 

@@ -291,6 +291,17 @@ def param_words(recipe, params):
 
 
 # RUNS
+def guarded(step, *args):
+    """A step that raises marks its test failed instead of stopping the run"""
+    test = args[-1]
+    try:
+        return step(*args)
+    except Exception as error:  # noqa: BLE001
+        test.status = "FAIL"
+        test.detail = "%s: %s" % (step.__name__, error)
+        return test
+
+
 def run_test(sim, recipe, test):
     start = time.time()
     values = {"build_dir": test.build_dir, "top": test.top, "dut": test.dut, "jobs": "1",
@@ -357,7 +368,9 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep the case folders of passing tests")
     parser.add_argument("--rtl", default=RTL_LIST, help="file list of the top level")
     parser.add_argument("--seed", type=int, default=SEED, help="simulator seed")
+    parser.add_argument("--cases", default=CASES, help="folder of the case folders")
     args = parser.parse_args()
+    globals()["CASES"] = os.path.abspath(args.cases)
     globals()["RTL_LIST"] = args.rtl
     globals()["SEED"] = args.seed
 
@@ -376,7 +389,7 @@ def main():
     print("%d tests on %s, %d jobs" % (len(tests), sim, args.jobs), flush=True)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        list(pool.map(prepare, tests))
+        list(pool.map(lambda t: guarded(prepare, t), tests))
 
     # One compile per build, shared by every test that needs it
     groups = {}
@@ -395,7 +408,7 @@ def main():
 
     runnable = [t for t in tests if not t.status]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_test, sim, recipe, t) for t in runnable]
+        futures = [pool.submit(guarded, run_test, sim, recipe, t) for t in runnable]
         for future in concurrent.futures.as_completed(futures):
             report(future.result())
     for test in tests:

@@ -23,3 +23,13 @@ bind stn_me stn_vec_mon #(
     .me_vec_rows   (me_vec_rows),
     .band_vec_done (band_vec_done)
 );
+
+// UNIT CHECKERS
+bind stn_me stn_me_chk #(
+    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+    .MAX_WIDTH       (MAX_WIDTH),
+    .MAX_HEIGHT      (MAX_HEIGHT),
+    .SEARCH_RANGE    (SEARCH_RANGE),
+    .MAX_READS       (MAX_READS),
+    .ADDR_WIDTH      (ADDR_WIDTH)
+) u_me_chk (.*);

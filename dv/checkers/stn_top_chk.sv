@@ -163,6 +163,19 @@ module stn_top_chk #(
       psel && penable |-> pready)
   else $error("pready low in an APB access phase");
 
+  // INTERRUPT ENABLES
+  logic [1:0] irq_enable;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) irq_enable <= 2'b00;
+    else if (psel && penable && pwrite && pready && paddr[11:2] == REG_IRQ_ENABLE[11:2] && pstrb[0])
+      irq_enable <= pwdata[1:0];
+  end
+
+  a_irq_masked : assert property (@(posedge clk) disable iff (!live)
+      !(irq_frame_done && !irq_enable[0]) && !(irq_error && !irq_enable[1]))
+  else $error("interrupt %b%b raised with IRQ_ENABLE %b", irq_error, irq_frame_done, irq_enable);
+
   // TRANSACTION TRACKING
   // Updated once per edge from the sampled handshakes. Completions of the edge are retired
   // before new bursts are checked, because a burst that finishes at an edge no longer holds

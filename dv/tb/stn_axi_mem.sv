@@ -285,6 +285,11 @@ module stn_axi_mem #(
     end
   end
 
+  function automatic string describe();
+    return $sformatf("%0d read bursts (rvalid %b rready %b), %0d write bursts waiting for data, %0d responses",
+                     read_q.size(), rvalid, rready, write_q.size(), b_q.size());
+  endfunction
+
   function automatic bit busy();
     return read_q.size() > 0 || write_q.size() > 0 || b_q.size() > 0;
   endfunction

@@ -191,6 +191,7 @@ module tb_top #(
   bit waiting = 0;
   bit finished = 0;
   string activity = "reset";  // driver step, for the watchdog report
+  string activity_step = "reset";
   int unsigned idle_cycles = 0;
   int unsigned sink_rng;
   int out_fd;
@@ -314,8 +315,8 @@ module tb_top #(
     end else begin
       idle_cycles <= idle_cycles + 1;
       if (idle_cycles == watchdog) begin
-        fail($sformatf("watchdog: no stream progress for %0d cycles during %s, %0d beats received",
-                       watchdog, activity, received));
+        fail($sformatf("watchdog: no stream progress for %0d cycles during %s, %0d beats received, memory holds %s",
+                       watchdog, activity, received, u_mem.describe()));
         finish_test();
       end
     end
@@ -363,6 +364,7 @@ module tb_top #(
     logic [31:0] status;
     forever begin
       apb_read(REG_STATUS, status);
+      activity = $sformatf("%s, STATUS %08h", activity_step, status);
       if (status == 0) break;
       repeat (poll_gap) @(negedge clk);
     end
@@ -452,7 +454,8 @@ module tb_top #(
     while ($fgets(line, fd) > 0) begin
       line_number++;
       if ($sscanf(line, "%s", command) != 1) continue;
-      activity = $sformatf("stim.txt line %0d (%s)", line_number, command);
+      activity_step = $sformatf("stim.txt line %0d (%s)", line_number, command);
+      activity = activity_step;
       case (command)
         "B": begin
           void'($sscanf(line, "%s %h %d %d %d", command, data, user, last, count));
