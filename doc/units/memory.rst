@@ -85,11 +85,13 @@ write response of the buffer's previous frame has been handled.
 Bad map
 -------
 
-The map holds 2 x MAX_HEIGHT bits in one ``stn_ram_sp`` of MAX_HEIGHT/2 words
-of 4 bits, addressed by {buffer, row / 4}. At MAX_HEIGHT = 4096 that is a
-single 2048-word macro. One-bit words would need four macros, and 8,192 flops
-with their read multiplexer cost more area than one macro, so we use small words
-with read-modify-write.
+The map holds 2 x MAX_HEIGHT bits in one ``stn_ram_sp`` with words of 256 rows,
+addressed by {buffer, row / 256}. At MAX_HEIGHT = 4096 that is 32 words, which
+lands in a single fakeram7_64x256 (1,517 µm² against 3,354 µm² for the
+2048-word macro that 4-bit words would take). 8,192 flops alone would take
+about 2,400 µm² before their read multiplexer, so we use wide words with
+read-modify-write. Below MAX_HEIGHT = 512 the word shrinks to MAX_HEIGHT/2 rows
+and the array stays in flops.
 
 There are three requesters:
 

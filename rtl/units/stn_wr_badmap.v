@@ -31,9 +31,10 @@ module stn_wr_badmap #(
     /* verilator lint_on UNUSEDPARAM */
 
     localparam ROW_AW = $clog2(MAX_HEIGHT);
-    localparam WORD_BITS = 4;  // rows per RAM word
-    localparam BIT_W = 2;
-    localparam MAP_AW = 1 + ROW_AW - BIT_W;  // {buffer, row / 4}
+    // Words of 256 rows fill one fakeram7_64x256 at MAX_HEIGHT 4096, the smallest macro.
+    localparam BIT_W = (ROW_AW > 8) ? 8 : ROW_AW - 1;
+    localparam WORD_BITS = 1 << BIT_W;  // rows per RAM word
+    localparam MAP_AW = 1 + ROW_AW - BIT_W;  // {buffer, row / WORD_BITS}
     localparam MAP_DEPTH = 1 << MAP_AW;
 
     // PORTS
