@@ -66,8 +66,8 @@ is handled, so at most 8 bursts await a B response. W words are sent only while
 the count of accepted AW minus finished W bursts is above zero, so W never runs
 ahead of its address. ``wlast`` comes from a beat counter and the burst-length
 queue rather than from the data FIFO, which keeps that FIFO at 4,096 bits, the
-largest array synthesis accepts in flops. ``bready`` is high outside reset and every response is
-queued.
+largest array synthesis accepts in flops. ``bready`` is high outside reset and
+every response is queued.
 
 A response is handled when it reaches the head of its queue. ``wr_err`` pulses
 for a response that is not OKAY, the row count of the burst's buffer advances
@@ -90,8 +90,8 @@ addressed by {buffer, row / 256}. At MAX_HEIGHT = 4096 that is 32 words, which
 lands in a single fakeram7_64x256 (1,517 µm² against 3,354 µm² for the
 2048-word macro that 4-bit words would take). 8,192 flops alone would take
 about 2,400 µm² before their read multiplexer, so we use wide words with
-read-modify-write. Below MAX_HEIGHT = 512 the word shrinks to MAX_HEIGHT/2 rows
-and the array stays in flops.
+read-modify-write. A word never holds more than MAX_HEIGHT/2 rows, and up to
+MAX_HEIGHT = 2048 the array stays in flops.
 
 There are three requesters:
 
