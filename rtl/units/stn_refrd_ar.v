@@ -63,7 +63,7 @@ module stn_refrd_ar #(
     reg  [         3:0] ar_len_q;
     reg  [  OPEN_W-1:0] reads_open;
 
-    // Burst length: at most 16 beats, never past the row end or a 4 KB page.
+    // A burst is at most 16 beats and never passes the row end or a 4 KB page.
     wire                page_tail = (beat_addr[4+:PAGE_SH-4] == {(PAGE_SH - 4) {1'b1}});
     wire [   LEN_W-1:0] page_room = page_tail ? (5'd16 - {1'b0, beat_addr[3:0]}) : 5'd16;
     wire                row_short = (beats_left < {{(STRIDE_W - LEN_W) {1'b0}}, page_room});

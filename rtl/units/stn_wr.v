@@ -140,7 +140,7 @@ module stn_wr #(
     endgenerate
 
     // INPUT FIFO
-    // No ready goes back to the blend; its credit keeps the FIFO from overflowing.
+    // No ready goes back to the blend, whose credit keeps the FIFO from overflowing.
     wire             in_valid;
     wire             in_ready;
     wire [ IN_W-1:0] in_out;
