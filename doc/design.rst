@@ -253,7 +253,13 @@ in order. A job's row q is requested when:
 - ``wr_buf_seq`` of the buffer equals n and ``wr_buf_rows`` is above q,
 - the reference ring has a free row (``band_ref_released`` + REF_ROWS is above
   the rows already started),
-- the job's target frame has started, or ``regs_spec_stop`` is low.
+- the job's target frame has started, or ``regs_spec_stop`` is low,
+- the job's target frame has started, or the row is one of the first
+  2·RPROXY_ROWS rows of the job.
+
+The last rule bounds the speculative fetch to what the band accepts while no
+search runs (the reference proxy rows), so a fetch for a frame that has not
+arrived never leaves a read waiting on the R channel, and ``rd_busy`` falls.
 
 Before a row's first burst the row's bad bit is read. The row is poisoned if
 the bit is set or any of its beats returns an error, and the poison travels
