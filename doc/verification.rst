@@ -429,3 +429,123 @@ unit behaviour of stn_snr, stn_me, stn_band, stn_refrd unit/snr, unit/me, unit/b
 The line delay (output row r only after input row r + 9) and the interrupt
 outputs are not checked at the ports. The interrupts are covered through the
 IRQ_STATUS reads of the scenarios.
+
+Unit testbenches
+----------------
+
+Four units are also tested alone, each with stand-ins for its neighbours that
+follow the row-flow rules of the design specification. A testbench drives its
+inputs on the falling clock edge and samples on the rising edge, and every
+driver thread has its own random stream seeded by ``+seed``, so a run repeats
+exactly on both simulators. Each testbench counts its checks, reports every
+mismatch as an error, stops on a cycle watchdog (``+watchdog``, cycles without
+a transfer) and closes with the line ``N passed, N failed``. Under Verilator a
+mismatch is printed as an error line and the run is failed once at the end,
+because Verilator stops at the first ``$error``.
+
+========= ============================================ ================================ ===========================
+Unit      Stimulus                                     Expected values                  Builds
+========= ============================================ ================================ ===========================
+stn_snr   model windows, two contexts interleaved      model (``unit_vectors.py snr``)  P 4, P 2
+stn_me    model frames as current and reference pairs  model (``unit_vectors.py me``)   R 2, R 1, R 3, P 2
+stn_band  random frames 16, 20, 64 by 8, 10, 24        own computation in the bench     P 4, P 2, R 1, R 3
+stn_refrd random frames up to 4096 wide, AXI errors    own computation in the bench     MAX_READS 2, 8, 16, P 2, ADDR_WIDTH 40
+========= ============================================ ================================ ===========================
+
+The builds and the vector generation are in ``dv/unit/<unit>/unit.json``, and
+``python3 dv/run_tests.py unit/band`` runs one unit in all its builds.
+
+stn_snr
+~~~~~~~
+
+- Each context of the vector file goes into one slot of ``regs_cfg``, two at
+  a time, and the windows of both are issued in a random interleave with
+  ``SIDE_CTX`` naming the slot and the other side bits random.
+- Windows come back to back and with gaps, and the data and side inputs are
+  random while ``band_win_valid`` is low.
+- ``snr_valid`` must be high exactly ``SNR_LAT`` cycles after each window and
+  at no other time, with the model's pixels and the window's side word.
+
+stn_me
+~~~~~~
+
+Every frame of the vector file is driven three times after a flush: once with
+REF_PRESENT clear, then twice with its reference, so two referenced frames
+follow each other through one reference proxy count.
+
+- Current pairs honour ``me_cp_done`` and come at most one entry every four
+  cycles, as the ingress writes them. Reference pairs honour ``me_rp_done``,
+  may come every cycle, and a reference row is sent only after the previous
+  frame has sent the current row five proxy rows below it.
+- The vectors of a block row are read twice through ``band_vec_raddr`` once
+  ``me_vec_rows`` shows it, then released after a random delay, sometimes a
+  long one.
+- Checked: every vector and poisoned bit (all zero without a reference), the
+  counted SADs in block order with their context, one to n poison pulses for
+  n poisoned block rows, ``me_vec_rows`` never more than two block rows ahead
+  of ``band_vec_done``, and ``me_rp_done`` cleared two cycles after
+  ``regs_flush``.
+
+stn_band
+~~~~~~~~
+
+The bench keeps every current and reference image and computes each window,
+pair and MC pixel itself. A run has four to six segments of two or three
+frames of one geometry, the first frame of a segment without a reference and
+a flush between segments.
+
+- The reference fill behaves as the fetch does: a row starts only with a free
+  ring row, row q of a frame's reference only after the previous frame has
+  issued output row q, and before a flush some rows of a frame that never
+  comes are filled, sometimes stopping inside a row.
+- The motion-search stand-in releases proxy rows and writes vectors in the
+  order of the search, waits for the reference rows q + R, and gives legal
+  random vectors with dx at the largest legal value in the first column and
+  the smallest in the last, and dy changing from block to block.
+- Checked on every beat: the 5 x (P + 8) window with mirroring, the MC
+  pixels at the block's vector, the flag over rows r − 4 to r + 4, the
+  poisoned bit, context, sof, eol and eof, ``tnr_credit`` high, the line delay
+  and the vectors written. Pairs are checked against both images, with their
+  credits. ``band_ref_released`` never passes the rows whose last output row
+  was issued and reaches it before each flush and at the end.
+
+stn_refrd
+~~~~~~~~~
+
+The bench plays the AXI slave (random address acceptance and latency, 1 in
+300 beats answered SLVERR or DECERR with random data), the writer (rows
+completing one by one, bad bits from a table, a buffer switching to a new
+frame only after the reads of its previous reference), the band (random
+``band_fill_ready``, rows released in order after their frame has started,
+with slow phases) and the register file (frame starts, spec stop and flush on
+every reconfiguration).
+
+- Every read: INCR, 16-byte beats, cache 0011, at most 16 beats, inside one
+  4 KB page and one row, at the next address of the row being read, with at
+  most MAX_READS outstanding and ``rd_busy`` high while one is presented or
+  outstanding.
+- A row is read only after its writes completed, with a free ring row and
+  after its bad bit was answered. A bad-bit query must be held until its
+  answer.
+- Fill entries are unpacked from the packed row, zero past W and over error
+  beats, with eol and the poison of the bad bit and the error beats.
+- After a flush only rows of new jobs arrive. At half of the
+  reconfigurations the band holds the fill from the flush request on, and
+  ``rd_busy`` must still fall.
+
+Readings of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Window pixel (a, b) sits at bits [12(a(P + 8) + b) +: 12], row-major. The
+  model's unit vectors use the same layout.
+- The row bit of ``band_vec_raddr`` is the block row count modulo 2, counted
+  across frames like ``me_vec_rows``.
+- A pixel split across an error beat and a good beat may read with only its
+  bits in the bad beat zeroed or as zero. No output depends on it, because
+  such a row poisons every block row that could use it.
+- Spec stop is checked when the row's bad bit is queried, with two cycles of
+  slack, because a row may wait in the read queue after it was started.
+- The stand-ins keep ``rd_fill_valid`` and ``band_fill_ready`` low in the
+  flush cycle, and the band bench leaves four to eight cycles between the last
+  fill and the flush, so no transfer meets the flush.
+- ``tnr_credit`` must be high in the cycle a window beat is issued.
