@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import contextlib
+import fcntl
 import fnmatch
 import glob
 import hashlib
@@ -242,10 +244,30 @@ def missing_files(files):
     return missing
 
 
+@contextlib.contextmanager
+def build_lock(build_dir, mode):
+    """Other runs in the same tree may share a build: compile alone, run together"""
+    os.makedirs(SIMS, exist_ok=True)
+    with open(build_dir + ".lock", "w") as handle:
+        fcntl.flock(handle, mode)
+        try:
+            yield
+        finally:
+            fcntl.flock(handle, fcntl.LOCK_UN)
+
+
 def compile_build(sim, recipe, jobs, tests):
     test = tests[0]
     name = build_name(sim, test)
     build_dir = os.path.join(SIMS, name)
+    try:
+        with build_lock(build_dir, fcntl.LOCK_EX):
+            return compile_locked(sim, recipe, jobs, test, name, build_dir)
+    except Exception as error:  # noqa: BLE001
+        return name, build_dir, "compile: %s" % error
+
+
+def compile_locked(sim, recipe, jobs, test, name, build_dir):
     values = {"build_dir": build_dir, "top": test.top, "dut": test.dut, "jobs": str(jobs),
               "files": test.files, "params": param_words(recipe, test.params), "seed": str(SEED),
               "plusargs": []}
@@ -265,7 +287,7 @@ def compile_build(sim, recipe, jobs, tests):
     if os.path.isfile(stamp) and open(stamp).read() == digest.hexdigest():
         return name, build_dir, None
     shutil.rmtree(build_dir, ignore_errors=True)
-    os.makedirs(build_dir)
+    os.makedirs(build_dir, exist_ok=True)
     log_path = os.path.join(build_dir, "compile.log")
     with open(log_path, "w") as log:
         log.write("$ %s\n" % " ".join(shlex.quote(w) for w in command))
@@ -313,8 +335,9 @@ def run_test(sim, recipe, test):
         log.write("$ %s\n" % " ".join(shlex.quote(w) for w in command))
         log.flush()
         try:
-            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=RUN_TIMEOUT)
+            with build_lock(test.build_dir, fcntl.LOCK_SH):
+                result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                        timeout=RUN_TIMEOUT)
             code = result.returncode
         except subprocess.TimeoutExpired:
             code = None
