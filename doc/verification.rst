@@ -500,8 +500,9 @@ a flush between segments.
   comes are filled, sometimes stopping inside a row.
 - The motion-search stand-in releases proxy rows and writes vectors in the
   order of the search, waits for the reference rows q + R, and gives legal
-  random vectors with dx at the largest legal value in the first column and
-  the smallest in the last, and dy changing from block to block.
+  random vectors, mostly dx = +4 or the largest legal value in the first
+  column and dx = −4 or the smallest in the last, and dy changing from block
+  to block.
 - Checked on every beat: the 5 x (P + 8) window with mirroring, the MC
   pixels at the block's vector, the flag over rows r − 4 to r + 4, the
   poisoned bit, context, sof, eol and eof, ``tnr_credit`` high, the line delay
@@ -530,8 +531,8 @@ every reconfiguration).
 - Fill entries are unpacked from the packed row, zero past W and over error
   beats, with eol and the poison of the bad bit and the error beats.
 - After a flush only rows of new jobs arrive. At half of the
-  reconfigurations the band holds the fill from the flush request on, and
-  ``rd_busy`` must still fall.
+  reconfigurations the band holds the fill once the earlier frames have
+  closed, and ``rd_busy`` must still fall.
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

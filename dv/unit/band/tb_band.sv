@@ -322,9 +322,10 @@ module tb_band #(
             end
             for (int j = 0; j < nb; j++) begin
                 legal_range(4 * j, w / 2, moving, lo, hi);
-                if (j == 0 && pick(RS_PLAN, 0, 1) == 1) dx = hi;
-                else if (j == nb - 1 && pick(RS_PLAN, 0, 1) == 1) dx = lo;
-                else dx = pick(RS_PLAN, lo, hi);
+                // edge columns favour the widest legal step and a step of 4 pixels
+                dx = pick(RS_PLAN, lo, hi);
+                if (j == 0 && pick(RS_PLAN, 0, 2) != 0) dx = (pick(RS_PLAN, 0, 1) == 1 || hi < 2) ? hi : 2;
+                if (j == nb - 1 && pick(RS_PLAN, 0, 2) != 0) dx = (pick(RS_PLAN, 0, 1) == 1 || lo > -2) ? lo : -2;
                 legal_range(4 * k, h / 2, moving, lo, hi);
                 dy = pick(RS_PLAN, lo, hi);
                 for (int t = 0; t < 4 && dy == prev_dy && lo != hi; t++) dy = pick(RS_PLAN, lo, hi);
