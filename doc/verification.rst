@@ -526,7 +526,8 @@ every reconfiguration).
   most MAX_READS outstanding and ``rd_busy`` high while one is presented or
   outstanding.
 - A row is read only after its writes completed, with a free ring row and
-  after its bad bit was answered. A bad-bit query must be held until its
+  after its bad bit was answered. Before its frame has started, a job reads
+  only its first 2·RPROXY_ROWS rows. A bad-bit query must be held until its
   answer.
 - Fill entries are unpacked from the packed row, zero past W and over error
   beats, with eol and the poison of the bad bit and the error beats.

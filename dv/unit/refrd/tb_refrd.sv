@@ -12,7 +12,7 @@ module tb_refrd #(
     localparam P       = PPC;
     localparam E       = ENTRY_PIX;
     localparam NF_MAX  = 16;
-    localparam HMAX    = 16;
+    localparam HMAX    = 32;
     localparam WMAX    = 4096;
     localparam RESP_OKAY   = 2'b00;
     localparam RESP_SLVERR = 2'b10;
@@ -173,6 +173,7 @@ module tb_refrd #(
     int n_err_bursts = 0;
     int n_rd_err = 0;
     int n_spec_rows = 0;
+    int n_spec_limit = 0;
     int n_ring_full = 0;
     int n_split = 0;
     int n_holds = 0;
@@ -230,8 +231,8 @@ module tb_refrd #(
     task automatic finish_run();
         $display("refrd: %0d frames, %0d bursts, %0d fill entries, %0d error beats, %0d rd_err pulses, %0d reads outstanding at most",
                  nf, n_bursts, n_entries, n_err_beats, n_rd_err, max_outstanding);
-        $display("refrd: %0d speculative rows, %0d rows taking the last ring row, %0d bursts cut at 4 KB, %0d flushes with the fill held",
-                 n_spec_rows, n_ring_full, n_split, n_holds);
+        $display("refrd: %0d speculative rows, %0d at the speculation limit, %0d rows taking the last ring row, %0d bursts cut at 4 KB, %0d flushes with the fill held",
+                 n_spec_rows, n_spec_limit, n_ring_full, n_split, n_holds);
         $display("%0d passed, %0d failed", n_pass, n_fail);
 `ifdef VERILATOR
         if (n_fail > 0) $error("tb_refrd failed");
@@ -283,7 +284,7 @@ module tb_refrd #(
 
     task automatic plan_frames();
         int widths[9];
-        int heights[4];
+        int heights[6];
         int f;
         int w;
         int h;
@@ -294,14 +295,14 @@ module tb_refrd #(
         longint unsigned b1;
         longint unsigned top;
         widths  = '{16, 20, 64, 100, 340, 1024, 1364, 2048, 4096};
-        heights = '{8, 10, 12, 16};
+        heights = '{8, 10, 12, 16, 24, 32};
         nseg    = pick(RS_PLAN, 3, 5);
         top     = (ADDR_WIDTH >= 40) ? 64'h100_0000_0000 : 64'h1_0000_0000;
         f       = 0;
         for (int sg = 0; sg < nseg; sg++) begin
             w = widths[pick(RS_PLAN, 0, 8)];
             while (w > MAX_WIDTH) w = widths[pick(RS_PLAN, 0, 5)];
-            h    = heights[pick(RS_PLAN, 0, 3)];
+            h    = heights[pick(RS_PLAN, 0, 5)];
             s    = (PIX_W * w + AXI_DW - 1) / AXI_DW;
             span = 64'(16 * s * h);
             // base on a random page, often just below a 4 KB boundary
@@ -424,6 +425,9 @@ module tb_refrd #(
                     fail($sformatf("bad-bit query buffer %0d row %0d before the row's writes completed", b, q));
                 end else if (!started[nj+1] && spec_hist == 3'b111) begin
                     fail($sformatf("job %0d row %0d started %0d cycles after regs_spec_stop rose", nj, q, cycle - spec_rise));
+                end else if (!started[nj+1] && q >= 2 * RPROXY_ROWS) begin
+                    fail($sformatf("job %0d row %0d started before its frame, past the first %0d rows", nj, q,
+                                   2 * RPROXY_ROWS));
                 end else begin
                     n_pass++;
                 end
@@ -531,7 +535,15 @@ module tb_refrd #(
                             why = {why, " row read before its bad bit"};
                         end
                         row_bad[key2(j, ar_row)] = query_bit[b][ar_row];
-                        if (!started[j+1]) n_spec_rows++;
+                        if (!started[j+1]) begin
+                            n_spec_rows++;
+                            if (ar_row == 2 * RPROXY_ROWS - 1) n_spec_limit++;
+                            if (ar_row >= 2 * RPROXY_ROWS) begin
+                                ok = 1'b0;
+                                why = {why, $sformatf(" row %0d read before its frame, past the first %0d rows", ar_row,
+                                                      2 * RPROXY_ROWS)};
+                            end
+                        end
                         if (cnt_diff(rows_started, band_ref_released) == REF_ROWS - 1) n_ring_full++;
                         query_ok[b][ar_row] = 1'b0;
                         rows_started++;
