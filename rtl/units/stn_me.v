@@ -376,7 +376,7 @@ module stn_me #(
 
     // VECTOR BUFFER
     // One RAM per block-row parity. The band reads every clock, so a write takes the
-    // port; the credit keeps the band off the parity being written.
+    // port. The credit keeps the band off the parity being written.
     wire [     BLOCK_AW-1:0] vec_raddr = band_vec_raddr[BLOCK_AW-1:0];
     wire                     vec_rpar = band_vec_raddr[BLOCK_AW];
     wire [2*VEC_ENTRY_W-1:0] me_vec_q;

@@ -176,8 +176,8 @@ module stn_me_sad #(
     end
 
     // WORD LOAD
-    // Each lane takes the word of its reference proxy row; the RAM of a row is fixed
-    // for the whole row, so the crossbar select is static during a row.
+    // Each lane takes the word of its reference proxy row. A row stays in one RAM,
+    // so the crossbar select is static during a row.
     reg     [LANES*PWORD_W-1:0] me_lane_word_s2;
     reg     [      PWORD_W-1:0] me_cur_word_s2;
 
