@@ -5,7 +5,7 @@ set_clock_uncertainty 50.0 [get_clocks clk]
 
 # I/O budget: a fifth of the period is taken outside the block at most, and
 # the hold-side minimum assumes a registered neighbour with a short clock-to-q.
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n}]]
+set data_inputs [all_inputs -no_clocks]
 set_input_delay  -max 600.0 -clock clk $data_inputs
 set_input_delay  -min 50.0  -clock clk $data_inputs
 set_output_delay -max 600.0 -clock clk [all_outputs]

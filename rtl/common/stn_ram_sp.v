@@ -107,8 +107,14 @@ module stn_ram_sp #(
 
             // Macro columns past DATA_W are padding and never read.
             /* verilator lint_off UNUSEDSIGNAL */
-            wire [PAD_W-1:0] rdata_pad = row_rdata[tile_row_q];
+            wire [PAD_W-1:0] rdata_pad;
             /* verilator lint_on UNUSEDSIGNAL */
+
+            if (TILE_ROWS > 1) begin : g_row_mux
+                assign rdata_pad = row_rdata[tile_row_q];
+            end else begin : g_row_one
+                assign rdata_pad = row_rdata[0];
+            end
             assign rdata = rdata_pad[DATA_W-1:0];
         end
     endgenerate
