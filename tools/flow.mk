@@ -22,6 +22,6 @@ elab:
 # synth: the default build at the slow corner, 333 MHz
 synth:
 	@mkdir -p $(BUILD)/syn
-	STN_ROOT=$(ROOT) STN_OUT=$(BUILD)/syn STN_LIBS="$(ASAP7_SLOW) $(ASAP7_MACROS)" \
+	STN_ROOT=$(ROOT) STN_OUT=$(BUILD)/syn STN_THREADS=$$(nproc) STN_LIBS="$(ASAP7_SLOW) $(ASAP7_MACROS)" \
 	  gatesyn tools/synth.tcl > $(BUILD)/syn/synth.log 2>&1 || (tail -40 $(BUILD)/syn/synth.log; exit 1)
 	@$(PYTHON) tools/syn_report.py $(BUILD)/syn

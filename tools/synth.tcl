@@ -1,5 +1,6 @@
 # Synthesis of stn_top for ASAP7 at the slow corner.
-# Environment: STN_LIBS (Liberty files, macros last), STN_OUT (output folder), STN_ROOT (repository).
+# Environment: STN_LIBS (Liberty files, macros last), STN_OUT (output folder), STN_ROOT (repository),
+# STN_THREADS (threads).
 set root $::env(STN_ROOT)
 set out  $::env(STN_OUT)
 file mkdir $out
@@ -20,7 +21,7 @@ close $list_file
 read_rtl -top stn_top -include $root/rtl/include {*}$sources
 read_sdc $root/syn/stn_top.sdc
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-set_thread_count [exec nproc]
+set_thread_count $::env(STN_THREADS)
 synthesize
 report_results > $out/results.rpt
 report_checks -path_count 20 -format end > $out/paths_end.rpt
