@@ -47,7 +47,6 @@ module stn_ram_sp #(
         end else begin : g_macro
             wire [MACRO_AW-1:0]  tile_addr;
             wire [ROW_SEL_W-1:0] tile_row;
-            reg  [ROW_SEL_W-1:0] tile_row_q;
             wire [PAD_W-1:0]     wdata_pad = {{(PAD_W - DATA_W){1'b0}}, wdata};
             wire [PAD_W-1:0]     row_rdata [0:TILE_ROWS-1];
 
@@ -60,13 +59,6 @@ module stn_ram_sp #(
             end else begin : g_one_row
                 assign tile_addr = addr[MACRO_AW-1:0];
                 assign tile_row  = {ROW_SEL_W{1'b0}};
-            end
-
-            // Read data returns a clock after the address, so the row select is registered.
-            always @(posedge clk) begin
-                if (en && !we) begin
-                    tile_row_q <= tile_row;
-                end
             end
 
             genvar row;
@@ -111,6 +103,15 @@ module stn_ram_sp #(
             /* verilator lint_on UNUSEDSIGNAL */
 
             if (TILE_ROWS > 1) begin : g_row_mux
+                reg [ROW_SEL_W-1:0] tile_row_q;
+
+                // Read data returns a clock after the address, so the row select is registered.
+                always @(posedge clk) begin
+                    if (en && !we) begin
+                        tile_row_q <= tile_row;
+                    end
+                end
+
                 assign rdata_pad = row_rdata[tile_row_q];
             end else begin : g_row_one
                 assign rdata_pad = row_rdata[0];
