@@ -42,20 +42,42 @@ def read_paths(folder):
     return paths
 
 
+def read_estimate(folder):
+    for line in (folder / "synth.log").read_text().splitlines():
+        match = re.search(r"\[FLOW-040\].*?the clock of (\d+) ps is (.*?), by an estimate of the layout", line)
+        if match:
+            return match.group(2)
+    sys.exit("synth.log has no layout estimate (FLOW-040)")
+
+
+def unit_slacks(paths):
+    worst = {}
+    for line in paths:
+        match = re.match(r"Endpoint (\S+), slack (-?[0-9.]+)", line)
+        if not match:
+            sys.exit("unparsed endpoint line: " + line)
+        unit = match.group(1).split(".")[0] if match.group(1).startswith("u_") else "top"
+        worst[unit] = min(worst.get(unit, float("inf")), float(match.group(2)))
+    return worst
+
+
 def main():
     folder = Path(sys.argv[1])
     results = read_results(folder)
     macros = read_macros(folder)
     paths = read_paths(folder)
+    estimate = read_estimate(folder)
     lines = [
-        f"worst slack (ps)          {results['worst slack']:.0f}",
+        f"worst slack (ps)          {results['worst slack']:.0f} (ideal clock, fan-out wires, before repair)",
+        f"layout estimate           {estimate}",
         f"total negative slack (ps) {results['total negative slack']:.0f}",
         f"cells                     {results['cells']:.0f}",
         f"registers                 {results['registers']:.0f}",
         f"area (um2)                {results['area']:.0f}",
         f"macros                    {macros}",
         "worst endpoints:",
-    ] + ["  " + line for line in paths[:10]]
+    ] + ["  " + line for line in paths[:10]] + ["worst slack by unit (ps), of the listed endpoints:"] + [
+        f"  {unit:<12} {slack:.0f}" for unit, slack in sorted(unit_slacks(paths).items(), key=lambda item: item[1])]
     summary = "\n".join(lines) + "\n"
     (folder / "summary.txt").write_text(summary)
     print(summary, end="")

@@ -24,7 +24,7 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_thread_count $::env(STN_THREADS)
 synthesize
 report_results > $out/results.rpt
-report_checks -path_count 20 -format end > $out/paths_end.rpt
+report_checks -path_count 400 -format end > $out/paths_end.rpt
 report_checks -path_count 5 > $out/paths_full.rpt
 report_cell_usage > $out/cells.rpt
 report_memories > $out/memories.rpt
