@@ -278,7 +278,7 @@ module tb_band #(
                 int img;
                 int rows;
                 img  = NF_MAX + s;
-                rows = (h < 4 * R + 6) ? h : 4 * R + 6;
+                rows = (h < 2 * RPROXY_ROWS) ? h : 2 * RPROXY_ROWS;
                 for (int y = 0; y < h; y++) begin
                     ref_bad[img][y] = (pick(RS_PLAN, 0, 9) == 0);
                     for (int x = 0; x < w; x++) ref_img[img][y][x] = 12'(rnd(RS_PLAN));
