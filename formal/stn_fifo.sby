@@ -15,11 +15,11 @@ reach4: depth 12
 smtbmc bitwuzla
 
 [script]
-depth2: read_slang -I rtl/include --top stn_fifo -G DATA_W=4 -G DEPTH=2 stn_fifo.v stn_fifo_props.sv
-depth3: read_slang -I rtl/include --top stn_fifo -G DATA_W=4 -G DEPTH=3 stn_fifo.v stn_fifo_props.sv
-size4: read_slang -I rtl/include --top stn_fifo -G DATA_W=4 -G DEPTH=4 stn_fifo.v stn_fifo_props.sv
-depth8: read_slang -I rtl/include --top stn_fifo -G DATA_W=4 -G DEPTH=8 stn_fifo.v stn_fifo_props.sv
-prep -top stn_fifo
+depth2: read_slang -I rtl/include --top stn_fifo_props -G DATA_W=4 -G DEPTH=2 stn_fifo.v stn_fifo_props.sv
+depth3: read_slang -I rtl/include --top stn_fifo_props -G DATA_W=4 -G DEPTH=3 stn_fifo.v stn_fifo_props.sv
+size4: read_slang -I rtl/include --top stn_fifo_props -G DATA_W=4 -G DEPTH=4 stn_fifo.v stn_fifo_props.sv
+depth8: read_slang -I rtl/include --top stn_fifo_props -G DATA_W=4 -G DEPTH=8 stn_fifo.v stn_fifo_props.sv
+prep -top stn_fifo_props
 
 [files]
 ../rtl/common/stn_fifo.v

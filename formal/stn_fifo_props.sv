@@ -4,19 +4,37 @@ module stn_fifo_props #(
     parameter LEVEL_W = $clog2(DEPTH + 1),
     parameter PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input wire               clk,
-    input wire               rst_n,
-    input wire               in_valid,
-    input wire               in_ready,
-    input wire [ DATA_W-1:0] in_data,
-    input wire               out_valid,
-    input wire               out_ready,
-    input wire [ DATA_W-1:0] out_data,
-    input wire [LEVEL_W-1:0] level,
-    input wire [  PTR_W-1:0] wr_ptr,
-    input wire [  PTR_W-1:0] rd_ptr,
-    input wire [ DATA_W-1:0] mem      [0:DEPTH-1]
+    input wire              clk,
+    input wire              rst_n,
+    input wire              in_valid,
+    input wire [DATA_W-1:0] in_data,
+    input wire              out_ready,
+    input wire              watch       // follow this push
 );
+
+    wire               in_ready;
+    wire               out_valid;
+    wire [ DATA_W-1:0] out_data;
+    wire [LEVEL_W-1:0] level;
+
+    stn_fifo #(
+        .DATA_W (DATA_W),
+        .DEPTH  (DEPTH),
+        .LEVEL_W(LEVEL_W)
+    ) u_dut (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (in_valid),
+        .in_ready (in_ready),
+        .in_data  (in_data),
+        .out_valid(out_valid),
+        .out_ready(out_ready),
+        .out_data (out_data),
+        .level    (level)
+    );
+
+    wire [PTR_W-1:0] wr_ptr = u_dut.wr_ptr;
+    wire [PTR_W-1:0] rd_ptr = u_dut.rd_ptr;
 
     localparam [LEVEL_W-1:0] FULL = DEPTH;
     localparam [PTR_W-1:0] LAST_SLOT = DEPTH - 1;
@@ -40,7 +58,6 @@ module stn_fifo_props #(
     // TAGGED TOKEN
     // One push, chosen freely, is watched until it leaves. Its data must come out
     // exactly when every entry ahead of it has left.
-    (* anyseq *)reg                watch;
     reg                held;
     reg                gone;
     reg  [LEVEL_W-1:0] ahead;
@@ -136,7 +153,7 @@ module stn_fifo_props #(
                 assert (ahead < level);
                 assert (slot <= LAST_SLOT);
                 assert (slot_dist == ahead);
-                assert (mem[slot] == token);
+                assert (u_dut.mem[slot] == token);
             end
             if (leave) begin
                 assert (out_data == token);
@@ -155,22 +172,3 @@ module stn_fifo_props #(
     end
 
 endmodule
-
-bind stn_fifo stn_fifo_props #(
-    .DATA_W (DATA_W),
-    .DEPTH  (DEPTH),
-    .LEVEL_W(LEVEL_W)
-) u_props (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .in_data  (in_data),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data),
-    .level    (level),
-    .wr_ptr   (wr_ptr),
-    .rd_ptr   (rd_ptr),
-    .mem      (mem)
-);
