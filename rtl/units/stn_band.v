@@ -113,6 +113,8 @@ module stn_band #(
     wire [           CNT_W-1:0] cur_rows_done;
     wire [           CNT_W-1:0] cur_cp_started;
     wire [           CNT_W-1:0] cur_released;
+    wire [           CNT_W-1:0] cur_release_ahead;
+    wire                        cur_release_now;
     wire                        cur_row_open;
     wire [          CUR_RW-1:0] cur_row_slot;
     wire [        CUR_ROWS-1:0] cur_flags;
@@ -135,7 +137,8 @@ module stn_band #(
     reg  [             FQ_PW:0] fq_wr_ptr;
     reg  [             FQ_PW:0] fq_done_ptr;
     wire [             FQ_PW:0] fq_used = fq_wr_ptr - fq_done_ptr;
-    wire                        fq_room = (fq_used != FQ_DEPTH);
+    // Room is judged one frame early, because the ingress gate is a flop.
+    wire                        fq_room = (fq_used < FQ_DEPTH - 1);
     wire                        fq_push;
     wire                        fq_push_ctx;
     wire [           CNT_W-1:0] fq_push_base;
@@ -168,37 +171,39 @@ module stn_band #(
         .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_cur (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .ing_valid       (ing_valid),
-        .band_ready      (band_ready),
-        .ing_data        (ing_data),
-        .ing_ctx         (ing_ctx),
-        .ing_sof         (ing_sof),
-        .ing_eol         (ing_eol),
-        .ing_flag        (ing_flag),
-        .band_cp_valid   (band_cp_valid),
-        .band_cp_data    (band_cp_data),
-        .band_cp_eol     (band_cp_eol),
-        .band_cp_sof     (band_cp_sof),
-        .band_cp_ctx     (band_cp_ctx),
-        .me_cp_done      (me_cp_done),
-        .cur_released    (cur_released),
-        .fq_room         (fq_room),
-        .fq_push         (fq_push),
-        .fq_push_ctx     (fq_push_ctx),
-        .fq_push_base    (fq_push_base),
-        .cur_rows_started(cur_rows_started),
-        .cur_rows_done   (cur_rows_done),
-        .cur_cp_started  (cur_cp_started),
-        .cur_row_open    (cur_row_open),
-        .cur_row_slot    (cur_row_slot),
-        .cur_flags       (cur_flags),
-        .cur_win_req     (cur_win_req),
-        .cur_win_addr    (cur_win_addr),
-        .cur_rdata       (cur_rdata),
-        .cur_wr_req      (cur_wr_req),
-        .cur_pair_req    (cur_pair_req)
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .ing_valid        (ing_valid),
+        .band_ready       (band_ready),
+        .ing_data         (ing_data),
+        .ing_ctx          (ing_ctx),
+        .ing_sof          (ing_sof),
+        .ing_eol          (ing_eol),
+        .ing_flag         (ing_flag),
+        .band_cp_valid    (band_cp_valid),
+        .band_cp_data     (band_cp_data),
+        .band_cp_eol      (band_cp_eol),
+        .band_cp_sof      (band_cp_sof),
+        .band_cp_ctx      (band_cp_ctx),
+        .me_cp_done       (me_cp_done),
+        .cur_released     (cur_released),
+        .cur_release_ahead(cur_release_ahead),
+        .cur_release_now  (cur_release_now),
+        .fq_room          (fq_room),
+        .fq_push          (fq_push),
+        .fq_push_ctx      (fq_push_ctx),
+        .fq_push_base     (fq_push_base),
+        .cur_rows_started (cur_rows_started),
+        .cur_rows_done    (cur_rows_done),
+        .cur_cp_started   (cur_cp_started),
+        .cur_row_open     (cur_row_open),
+        .cur_row_slot     (cur_row_slot),
+        .cur_flags        (cur_flags),
+        .cur_win_req      (cur_win_req),
+        .cur_win_addr     (cur_win_addr),
+        .cur_rdata        (cur_rdata),
+        .cur_wr_req       (cur_wr_req),
+        .cur_pair_req     (cur_pair_req)
     );
 
     // REFERENCE RING
@@ -360,6 +365,8 @@ module stn_band #(
         .band_vec_done    (band_vec_done),
         .band_ref_released(band_ref_released),
         .cur_released     (cur_released),
+        .cur_release_ahead(cur_release_ahead),
+        .cur_release_now  (cur_release_now),
         .frame_done       (frame_done)
     );
 

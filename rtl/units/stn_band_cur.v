@@ -26,6 +26,8 @@ module stn_band_cur #(
     band_cp_ctx,
     me_cp_done,
     cur_released,
+    cur_release_ahead,
+    cur_release_now,
     fq_room,
     fq_push,
     fq_push_ctx,
@@ -69,6 +71,8 @@ module stn_band_cur #(
     output wire band_cp_ctx;
     input wire [CNT_W-1:0] me_cp_done;
     input wire [CNT_W-1:0] cur_released;
+    input wire [CNT_W-1:0] cur_release_ahead;
+    input wire cur_release_now;
     input wire fq_room;
     output wire fq_push;
     output wire fq_push_ctx;
@@ -86,25 +90,47 @@ module stn_band_cur #(
     output wire [CUR_ROWS-1:0] cur_pair_req;
 
     // ROW STATE
-    reg                row_odd;
-    reg                row_ctx;
-    reg  [        1:0] beat_idx;
-    reg  [RING_AW-1:0] entry_idx;
-    reg  [ENTRY_W-1:0] entry_acc;
-    reg                sof_pending;  // first pair of the frame not sent yet
+    reg row_odd;
+    reg row_ctx;
+    reg [1:0] beat_idx;
+    reg [RING_AW-1:0] entry_idx;
+    reg [ENTRY_W-1:0] entry_acc;
+    reg sof_pending;  // first pair of the frame not sent yet
 
     // ROW START GATE
-    wire [  CNT_W-1:0] ring_used = cur_rows_started - cur_released;
-    wire [  CNT_W-1:0] cp_used = cur_cp_started - me_cp_done;
-    wire               ring_free = (ring_used < RING_ROWS);
-    wire               cp_free = (cp_used < PROXY_ROWS);
-    wire               next_odd = cur_rows_started[0];
+    // Neither the ring nor the proxy credit is ever overdrawn, so each is used up exactly
+    // when the consumer's count equals the started count minus the size. The limits are
+    // flops, and band_ready waits only on equality compares. A row released in this clock
+    // frees its slot at once, which keeps narrow rows at one beat per clock.
+    reg fq_ok;
+    reg [CNT_W-1:0] ring_limit;
+    reg [CNT_W-1:0] cp_limit;
+    wire next_odd = cur_rows_started[0];
+    wire               ring_free = cur_release_now ? (cur_release_ahead != ring_limit) :
+                                                     (cur_released != ring_limit);
+    wire cp_free = (me_cp_done != cp_limit);
 
-    assign band_ready = cur_row_open || (ring_free && (!next_odd || cp_free) && fq_room);
+    assign band_ready = cur_row_open || (fq_ok && ring_free && (!next_odd || cp_free));
 
-    wire              accept = ing_valid && band_ready;
-    wire              row_start = accept && !cur_row_open;
-    wire              entry_end = accept && ((beat_idx == LAST_BEAT) || ing_eol);
+    wire             accept = ing_valid && band_ready;
+    wire             row_start = accept && !cur_row_open;
+    wire             entry_end = accept && ((beat_idx == LAST_BEAT) || ing_eol);
+
+    wire [CNT_W-1:0] started_next = cur_rows_started + {{(CNT_W - 1) {1'b0}}, row_start};
+    wire [CNT_W-1:0] cp_next = cur_cp_started + {{(CNT_W - 1) {1'b0}}, row_start && next_odd};
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            fq_ok      <= 1'b0;
+            ring_limit <= {CNT_W{1'b0}} - RING_ROWS;
+            cp_limit   <= {CNT_W{1'b0}} - PROXY_ROWS;
+        end else begin
+            fq_ok      <= fq_room;
+            ring_limit <= started_next - RING_ROWS;
+            cp_limit   <= cp_next - PROXY_ROWS;
+        end
+    end
+
     wire [CUR_RW-1:0] slot_now = cur_row_open ? cur_row_slot : cur_rows_started[CUR_RW-1:0];
     wire              odd_now = cur_row_open ? row_odd : next_odd;
     wire              ctx_now = cur_row_open ? row_ctx : ing_ctx;

@@ -39,6 +39,8 @@ module stn_band_out #(
     band_vec_done,
     band_ref_released,
     cur_released,
+    cur_release_ahead,
+    cur_release_now,
     frame_done
 );
 
@@ -89,6 +91,8 @@ module stn_band_out #(
     output reg [CNT_W-1:0] band_vec_done;
     output reg [CNT_W-1:0] band_ref_released;
     output reg [CNT_W-1:0] cur_released;
+    output wire [CNT_W-1:0] cur_release_ahead;
+    output wire cur_release_now;
     output wire frame_done;
 
     // CURRENT ENTRY
@@ -289,6 +293,15 @@ module stn_band_out #(
 
     assign frame_done = row_issued && out_frame_end;
 
+    // The current ring sees a release in the clock the row's last beat issues. The count
+    // after that beat is ready from flops, so only the select waits on tnr_credit.
+    wire [CNT_W-1:0] cur_release_step = !out_row_end ? {CNT_W{1'b0}} :
+                                        out_frame_end ? CUR_LAST_RELEASE :
+                                        {{(CNT_W - 1) {1'b0}}, out_cur_release};
+
+    assign cur_release_ahead = cur_released + cur_release_step;
+    assign cur_release_now   = row_issued;
+
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             cur_released      <= {CNT_W{1'b0}};
@@ -296,11 +309,7 @@ module stn_band_out #(
             band_vec_done     <= {CNT_W{1'b0}};
         end else begin
             if (row_issued) begin
-                if (out_frame_end) begin
-                    cur_released <= cur_released + CUR_LAST_RELEASE;
-                end else if (out_cur_release) begin
-                    cur_released <= cur_released + 1'b1;
-                end
+                cur_released <= cur_release_ahead;
                 if (out_block_end) begin
                     band_vec_done <= band_vec_done + 1'b1;
                 end

@@ -79,16 +79,30 @@ module stn_band_ref #(
     reg  [REF_ROWS-1:0] row_poison;
 
     // ROW START GATE
-    wire [   CNT_W-1:0] ring_used = ref_rows_started - band_ref_released;
-    wire [   CNT_W-1:0] rp_used = ref_rp_started - me_rp_done;
-    wire                ring_free = (ring_used < RING_ROWS);
-    wire                rp_free = (rp_used < PROXY_ROWS);
+    // As on the current side, the gate is a flop computed from the counts after this
+    // clock's row start, so band_fill_ready leaves the unit straight from flops.
+    reg                 start_ok;
     wire                next_odd = ref_rows_started[0];
 
-    assign band_fill_ready = ref_row_open || (ring_free && (!next_odd || rp_free));
+    assign band_fill_ready = ref_row_open || start_ok;
 
-    wire              accept = rd_fill_valid && band_fill_ready;
-    wire              row_start = accept && !ref_row_open;
+    wire accept = rd_fill_valid && band_fill_ready;
+    wire row_start = accept && !ref_row_open;
+
+    wire [CNT_W-1:0] started_next = ref_rows_started + {{(CNT_W - 1) {1'b0}}, row_start};
+    wire [CNT_W-1:0] rp_next = ref_rp_started + {{(CNT_W - 1) {1'b0}}, row_start && next_odd};
+    wire [CNT_W-1:0] ring_used = started_next - band_ref_released;
+    wire [CNT_W-1:0] rp_used = rp_next - me_rp_done;
+    wire start_ok_next = (ring_used < RING_ROWS) && (!started_next[0] || (rp_used < PROXY_ROWS));
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            start_ok <= 1'b0;
+        end else begin
+            start_ok <= start_ok_next && !regs_flush;
+        end
+    end
+
     wire [REF_RW-1:0] slot_now = ref_row_open ? ref_row_slot : next_slot;
     wire              odd_now = ref_row_open ? row_odd : next_odd;
 
