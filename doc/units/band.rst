@@ -42,9 +42,13 @@ sides. The reference side counts from zero after ``regs_flush``.
 
 ``band_ready`` and ``band_fill_ready`` change only before the first beat of a
 row. A row starts when the ring has a free row and, for an odd row, when fewer
-than CPROXY_ROWS (RPROXY_ROWS) proxy rows are held by ``stn_me``. The ingress
-side also waits when the frame queue is full, which two open frames never
-reach.
+than CPROXY_ROWS (RPROXY_ROWS) proxy rows are held by ``stn_me``. Neither the
+ring nor a proxy credit is ever overdrawn, so on the current side we compare
+the consumer's count for equality with a registered limit (started count minus
+the size), and ``band_ready`` waits on nothing wider. On the reference side the
+gate is a flop computed from the counts after the current clock, which is
+safe because the release counts only grow between flushes. The ingress side
+also waits when three frames are queued, which two open frames never reach.
 
 Output rows
 -----------
@@ -80,7 +84,7 @@ entry queue head to loaded line              1 (a pop)
 loaded line to output register               1
 vector address to block queue head           7, or 8 with two reads
 output register to ``band_win_valid``        0, the beat issues while tnr_credit is high
-last beat of a row to the release counts     1
+last beat of a row to the release counts     1 (the ingress gate sees it at once)
 ============================================ ======================================
 
 ``band_win_valid`` is the output register's valid ANDed with ``tnr_credit``,
@@ -91,7 +95,10 @@ cycle, or a combinational loop is formed.
 Releases
 ~~~~~~~~
 
-The counts move one clock after the last beat of output row r is issued:
+The counts move one clock after the last beat of output row r is issued. The
+current ring's gate takes the released rows into account in the issue clock
+itself, because with rows of four or five beats the loop from release to the
+next window read is otherwise one clock longer than a row.
 
 - current ring: row r − 4 (r ≥ 4), and rows H − 5 to H − 1 after the last row,
 - reference ring, REF_PRESENT frames only: row r − 2R (r ≥ 2R), and rows
