@@ -35,6 +35,10 @@ module stn_snr #(
     localparam RANGE_W = 12;  // range weight WR, up to 16 * 255
     localparam WEIGHT_W = SPATIAL_WW + RANGE_W;
     localparam PRODUCT_W = WEIGHT_W + PIX_W;
+    localparam WEIGHT_SPLIT = 10;  // w * t as two 10 x 12 products
+    localparam WEIGHT_TOP_W = WEIGHT_W - WEIGHT_SPLIT;
+    localparam PIECE_TOP_W = WEIGHT_TOP_W + PIX_W;
+    localparam PIECE_BOTTOM_W = WEIGHT_SPLIT + PIX_W;
     localparam TREE_LEVELS = $clog2(TAPS);
     localparam SUM_W = WEIGHT_W + TREE_LEVELS;
     localparam SUM_WT_W = PRODUCT_W + TREE_LEVELS;
@@ -42,6 +46,10 @@ module stn_snr #(
     localparam HIGH_W = SUM_WT_W - SPLIT_W;
     localparam PART_HI_W = HIGH_W + RCP_OUT_W;
     localparam PART_LO_W = SPLIT_W + RCP_OUT_W;
+    localparam RCP_SPLIT = RCP_OUT_W / 2;  // RCP in two 9-bit halves
+    localparam RCP_TOP_W = RCP_OUT_W - RCP_SPLIT;
+    localparam CROSS_HI_W = HIGH_W + RCP_TOP_W;
+    localparam CROSS_LO_W = SPLIT_W + RCP_TOP_W;
     localparam NORM_SHIFT = 16;
     localparam QUOT_W = SUM_WT_W + RCP_OUT_W - NORM_SHIFT;
     localparam HALF_W = PIX_W + 1;  // quotient before the final halving
@@ -61,11 +69,13 @@ module stn_snr #(
     localparam S_RATIO = S_RCP + RATIO_LAT;
     localparam S_RANGE = S_RATIO + LUT_LAT;
     localparam S_WEIGHT = S_RANGE + 1;
-    localparam S_PRODUCT = S_WEIGHT + 1;
+    localparam S_PIECES = S_WEIGHT + 1;
+    localparam S_PRODUCT = S_PIECES + 1;
     localparam S_SUM = S_WEIGHT + TREE_LEVELS;
     localparam S_SUM_WT = S_PRODUCT + TREE_LEVELS;
     localparam S_NORM = S_SUM + RECIP_LAT;
-    localparam S_PARTIAL = S_NORM + 1;
+    localparam S_CROSS = S_NORM + 1;
+    localparam S_PARTIAL = S_CROSS + 1;
     localparam S_FULL = S_PARTIAL + 1;
     localparam S_SHIFT = S_FULL + 1;
     localparam S_CORE = S_SHIFT + 1;
@@ -150,7 +160,7 @@ module stn_snr #(
     reg [RANGE_N*RANGE_WW-1:0] range_s9;
     reg [RANGE_WW-1:0] range_last_s11;
     reg [SPATIAL_N*SPATIAL_WW-1:0] spatial_s11;
-    reg enable_s23;
+    reg enable_s24;
 
     always @(posedge clk) begin
         noise_s1 <= band_win_side[SIDE_CTX] ? cfg_ctx1[CFG_NOISE_LSB+:NOISE_N*NOISE_WW] :
@@ -162,7 +172,7 @@ module stn_snr #(
             cfg_ctx0[CFG_RANGE_LSB+(RANGE_N-1)*RANGE_WW+:RANGE_WW];
         spatial_s11 <= ctx_q[S_RANGE-1] ? cfg_ctx1[CFG_SPATIAL_LSB+:SPATIAL_N*SPATIAL_WW] :
             cfg_ctx0[CFG_SPATIAL_LSB+:SPATIAL_N*SPATIAL_WW];
-        enable_s23 <= ctx_q[S_SHIFT-1] ? cfg_ctx1[CFG_SPATIAL_EN] : cfg_ctx0[CFG_SPATIAL_EN];
+        enable_s24 <= ctx_q[S_SHIFT-1] ? cfg_ctx1[CFG_SPATIAL_EN] : cfg_ctx0[CFG_SPATIAL_EN];
     end
 
     // saturated range weight, 16 * RANGE[16]
@@ -212,7 +222,7 @@ module stn_snr #(
 
             // TAP WEIGHTS
             wire [ TAPS*WEIGHT_W-1:0] weights_s12;
-            wire [TAPS*PRODUCT_W-1:0] products_s13;
+            wire [TAPS*PRODUCT_W-1:0] products_s14;
 
             for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
                 localparam SPOT = (tap / TAP_SIDE) * WIN_COLS + px + TAP_PITCH * (tap % TAP_SIDE);
@@ -286,20 +296,30 @@ module stn_snr #(
                 wire [SPATIAL_WW-1:0] spatial_weight_s11 = spatial_s11[tap*SPATIAL_WW+:SPATIAL_WW];
                 wire [RANGE_W-1:0] range_pick_s11 = saturated_s11 ? range_top_s11 : range_weight_s11;
                 reg [WEIGHT_W-1:0] weight_s12;
-                reg [PRODUCT_W-1:0] product_s13;
 
                 always @(posedge clk) begin
-                    weight_s12  <= spatial_weight_s11 * range_pick_s11;
-                    product_s13 <= weight_s12 * tap_s12;
+                    weight_s12 <= spatial_weight_s11 * range_pick_s11;
+                end
+
+                // w * t in two pieces, added in the next stage
+                reg [PIECE_TOP_W-1:0] piece_top_s13;
+                reg [PIECE_BOTTOM_W-1:0] piece_bottom_s13;
+                reg [PRODUCT_W-1:0] product_s14;
+
+                always @(posedge clk) begin
+                    piece_top_s13 <= weight_s12[WEIGHT_W-1:WEIGHT_SPLIT] * tap_s12;
+                    piece_bottom_s13 <= weight_s12[WEIGHT_SPLIT-1:0] * tap_s12;
+                    product_s14 <= {piece_top_s13, {WEIGHT_SPLIT{1'b0}}} +
+                        {{(PRODUCT_W - PIECE_BOTTOM_W) {1'b0}}, piece_bottom_s13};
                 end
 
                 assign weights_s12[tap*WEIGHT_W+:WEIGHT_W]    = weight_s12;
-                assign products_s13[tap*PRODUCT_W+:PRODUCT_W] = product_s13;
+                assign products_s14[tap*PRODUCT_W+:PRODUCT_W] = product_s14;
             end
 
             // SUMS
             wire [SUM_W-1:0] sum_s17;
-            wire [SUM_WT_W-1:0] sum_wt_s18;
+            wire [SUM_WT_W-1:0] sum_wt_s19;
 
             stn_snr_tree #(
                 .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
@@ -327,8 +347,8 @@ module stn_snr #(
                 .IN_W            (PRODUCT_W)
             ) u_sum_wt (
                 .clk  (clk),
-                .terms(products_s13),
-                .total(sum_wt_s18)
+                .terms(products_s14),
+                .total(sum_wt_s19)
             );
 
             // NORMALIZE
@@ -356,39 +376,64 @@ module stn_snr #(
                 .DEPTH           (S_NORM - S_SUM_WT)
             ) u_sum_wt_delay (
                 .clk     (clk),
-                .data_in (sum_wt_s18),
+                .data_in (sum_wt_s19),
                 .data_out(sum_wt_s20)
             );
 
-            // ST * RCP in two halves, then (ST * RCP + 2^(e+16)) >> (e+17)
-            reg [PART_HI_W-1:0] part_hi_s21;
-            reg [PART_LO_W-1:0] part_lo_s21;
+            // ST * RCP as four cross products, the two halves, then
+            // (ST * RCP + 2^(e+16)) >> (e+17)
+            wire [HIGH_W-1:0] st_hi_s20 = sum_wt_s20[SUM_WT_W-1:SPLIT_W];
+            wire [SPLIT_W-1:0] st_lo_s20 = sum_wt_s20[SPLIT_W-1:0];
+            wire [RCP_TOP_W-1:0] rcp_top_s20 = norm_rcp_s20[RCP_OUT_W-1:RCP_SPLIT];
+            wire [RCP_SPLIT-1:0] rcp_bottom_s20 = norm_rcp_s20[RCP_SPLIT-1:0];
+            reg [CROSS_HI_W-1:0] hi_top_s21;
+            reg [CROSS_HI_W-1:0] hi_bottom_s21;
+            reg [CROSS_LO_W-1:0] lo_top_s21;
+            reg [CROSS_LO_W-1:0] lo_bottom_s21;
             reg [MSB_W-1:0] msb_s21;
-            reg [QUOT_W-1:0] full_s22;
+
+            always @(posedge clk) begin
+                hi_top_s21 <= st_hi_s20 * rcp_top_s20;
+                hi_bottom_s21 <= st_hi_s20 * rcp_bottom_s20;
+                lo_top_s21 <= st_lo_s20 * rcp_top_s20;
+                lo_bottom_s21 <= st_lo_s20 * rcp_bottom_s20;
+                msb_s21 <= norm_msb_s20;
+            end
+
+            reg [PART_HI_W-1:0] part_hi_s22;
+            reg [PART_LO_W-1:0] part_lo_s22;
             reg [MSB_W-1:0] msb_s22;
 
             always @(posedge clk) begin
-                part_hi_s21 <= sum_wt_s20[SUM_WT_W-1:SPLIT_W] * norm_rcp_s20;
-                part_lo_s21 <= sum_wt_s20[SPLIT_W-1:0] * norm_rcp_s20;
-                msb_s21 <= norm_msb_s20;
-                full_s22    <= {part_hi_s21, {(SPLIT_W - NORM_SHIFT) {1'b0}}} +
-                    {{(QUOT_W - PART_LO_W) {1'b0}}, part_lo_s21 >> NORM_SHIFT};
+                part_hi_s22 <= {hi_top_s21, {RCP_SPLIT{1'b0}}} +
+                    {{(PART_HI_W - CROSS_HI_W) {1'b0}}, hi_bottom_s21};
+                part_lo_s22 <= {lo_top_s21, {RCP_SPLIT{1'b0}}} +
+                    {{(PART_LO_W - CROSS_LO_W) {1'b0}}, lo_bottom_s21};
                 msb_s22 <= msb_s21;
             end
 
-            wire [QUOT_W-1:0] quot_s22 = full_s22 >> msb_s22;
-            reg  [HALF_W-1:0] quot_s23;
-            reg               over_s23;
+            reg [QUOT_W-1:0] full_s23;
+            reg [ MSB_W-1:0] msb_s23;
 
             always @(posedge clk) begin
-                quot_s23 <= quot_s22[HALF_W-1:0];
-                over_s23 <= |quot_s22[QUOT_W-1:HALF_W];
+                full_s23 <= {part_hi_s22, {(SPLIT_W - NORM_SHIFT) {1'b0}}} +
+                    {{(QUOT_W - PART_LO_W) {1'b0}}, part_lo_s22 >> NORM_SHIFT};
+                msb_s23 <= msb_s22;
+            end
+
+            wire [QUOT_W-1:0] quot_s23 = full_s23 >> msb_s23;
+            reg  [HALF_W-1:0] quot_s24;
+            reg               over_s24;
+
+            always @(posedge clk) begin
+                quot_s24 <= quot_s23[HALF_W-1:0];
+                over_s24 <= |quot_s23[QUOT_W-1:HALF_W];
             end
 
             // OUTPUT SELECT
             wire zero_s17 = (sum_s17 == {SUM_W{1'b0}});
-            wire zero_s23;
-            wire [PIX_W-1:0] center_s23;
+            wire zero_s24;
+            wire [PIX_W-1:0] center_s24;
 
             stn_snr_delay #(
                 .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
@@ -402,7 +447,7 @@ module stn_snr #(
             ) u_zero_delay (
                 .clk     (clk),
                 .data_in (zero_s17),
-                .data_out(zero_s23)
+                .data_out(zero_s24)
             );
 
             stn_snr_delay #(
@@ -417,23 +462,23 @@ module stn_snr #(
             ) u_center_delay (
                 .clk     (clk),
                 .data_in (win_s12[CENTER*PIX_W+:PIX_W]),
-                .data_out(center_s23)
+                .data_out(center_s24)
             );
 
-            wire [PIX_W-1:0] mean_s23 = quot_s23[HALF_W-1:1] + {{(PIX_W - 1) {1'b0}}, quot_s23[0]};
-            reg  [PIX_W-1:0] pixel_s24;
+            wire [PIX_W-1:0] mean_s24 = quot_s24[HALF_W-1:1] + {{(PIX_W - 1) {1'b0}}, quot_s24[0]};
+            reg  [PIX_W-1:0] pixel_s25;
 
             always @(posedge clk) begin
-                if (!enable_s23 || zero_s23) begin
-                    pixel_s24 <= center_s23;
-                end else if (over_s23 || (&quot_s23)) begin
-                    pixel_s24 <= PIX_MAX;
+                if (!enable_s24 || zero_s24) begin
+                    pixel_s25 <= center_s24;
+                end else if (over_s24 || (&quot_s24)) begin
+                    pixel_s25 <= PIX_MAX;
                 end else begin
-                    pixel_s24 <= mean_s23;
+                    pixel_s25 <= mean_s24;
                 end
             end
 
-            assign pixels_core[px*PIX_W+:PIX_W] = pixel_s24;
+            assign pixels_core[px*PIX_W+:PIX_W] = pixel_s25;
         end
     endgenerate
 
