@@ -106,8 +106,9 @@ module stn_band_cur #(
     reg [CNT_W-1:0] ring_limit;
     reg [CNT_W-1:0] cp_limit;
     wire next_odd = cur_rows_started[0];
-    wire               ring_free = cur_release_now ? (cur_release_ahead != ring_limit) :
-                                                     (cur_released != ring_limit);
+    wire ring_free_now = (cur_released != ring_limit);
+    wire ring_free_ahead = (cur_release_ahead != ring_limit);
+    wire ring_free = cur_release_now ? ring_free_ahead : ring_free_now;
     wire cp_free = (me_cp_done != cp_limit);
 
     assign band_ready = cur_row_open || (fq_ok && ring_free && (!next_odd || cp_free));
@@ -121,7 +122,7 @@ module stn_band_cur #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            fq_ok      <= 1'b0;
+            fq_ok      <= 1'b1;
             ring_limit <= {CNT_W{1'b0}} - RING_ROWS;
             cp_limit   <= {CNT_W{1'b0}} - PROXY_ROWS;
         end else begin

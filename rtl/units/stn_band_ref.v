@@ -97,7 +97,7 @@ module stn_band_ref #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            start_ok <= 1'b0;
+            start_ok <= 1'b1;
         end else begin
             start_ok <= start_ok_next && !regs_flush;
         end
