@@ -46,10 +46,12 @@ module stn_snr #(
     localparam HIGH_W = SUM_WT_W - SPLIT_W;
     localparam PART_HI_W = HIGH_W + RCP_OUT_W;
     localparam PART_LO_W = SPLIT_W + RCP_OUT_W;
-    localparam RCP_SPLIT = RCP_OUT_W / 2;  // RCP in two 9-bit halves
-    localparam RCP_TOP_W = RCP_OUT_W - RCP_SPLIT;
-    localparam CROSS_HI_W = HIGH_W + RCP_TOP_W;
-    localparam CROSS_LO_W = SPLIT_W + RCP_TOP_W;
+    localparam QUARTER_W = SPLIT_W / 2;  // ST in pieces of 10, 9, 9 and 9 bits
+    localparam HI_TOP_W = HIGH_W - QUARTER_W;
+    localparam LO_TOP_W = SPLIT_W - QUARTER_W;
+    localparam CROSS_HI_W = HI_TOP_W + RCP_OUT_W;
+    localparam CROSS_LO_W = LO_TOP_W + RCP_OUT_W;
+    localparam CROSS_BOTTOM_W = QUARTER_W + RCP_OUT_W;
     localparam NORM_SHIFT = 16;
     localparam QUOT_W = SUM_WT_W + RCP_OUT_W - NORM_SHIFT;
     localparam HALF_W = PIX_W + 1;  // quotient before the final halving
@@ -380,23 +382,23 @@ module stn_snr #(
                 .data_out(sum_wt_s20)
             );
 
-            // ST * RCP as four cross products, the two halves, then
+            // ST * RCP from four pieces of ST, the two halves, then
             // (ST * RCP + 2^(e+16)) >> (e+17)
-            wire [HIGH_W-1:0] st_hi_s20 = sum_wt_s20[SUM_WT_W-1:SPLIT_W];
-            wire [SPLIT_W-1:0] st_lo_s20 = sum_wt_s20[SPLIT_W-1:0];
-            wire [RCP_TOP_W-1:0] rcp_top_s20 = norm_rcp_s20[RCP_OUT_W-1:RCP_SPLIT];
-            wire [RCP_SPLIT-1:0] rcp_bottom_s20 = norm_rcp_s20[RCP_SPLIT-1:0];
+            wire [HI_TOP_W-1:0] st_hi_top_s20 = sum_wt_s20[SUM_WT_W-1:SPLIT_W+QUARTER_W];
+            wire [QUARTER_W-1:0] st_hi_bottom_s20 = sum_wt_s20[SPLIT_W+:QUARTER_W];
+            wire [LO_TOP_W-1:0] st_lo_top_s20 = sum_wt_s20[SPLIT_W-1:QUARTER_W];
+            wire [QUARTER_W-1:0] st_lo_bottom_s20 = sum_wt_s20[QUARTER_W-1:0];
             reg [CROSS_HI_W-1:0] hi_top_s21;
-            reg [CROSS_HI_W-1:0] hi_bottom_s21;
+            reg [CROSS_BOTTOM_W-1:0] hi_bottom_s21;
             reg [CROSS_LO_W-1:0] lo_top_s21;
-            reg [CROSS_LO_W-1:0] lo_bottom_s21;
+            reg [CROSS_BOTTOM_W-1:0] lo_bottom_s21;
             reg [MSB_W-1:0] msb_s21;
 
             always @(posedge clk) begin
-                hi_top_s21 <= st_hi_s20 * rcp_top_s20;
-                hi_bottom_s21 <= st_hi_s20 * rcp_bottom_s20;
-                lo_top_s21 <= st_lo_s20 * rcp_top_s20;
-                lo_bottom_s21 <= st_lo_s20 * rcp_bottom_s20;
+                hi_top_s21 <= st_hi_top_s20 * norm_rcp_s20;
+                hi_bottom_s21 <= st_hi_bottom_s20 * norm_rcp_s20;
+                lo_top_s21 <= st_lo_top_s20 * norm_rcp_s20;
+                lo_bottom_s21 <= st_lo_bottom_s20 * norm_rcp_s20;
                 msb_s21 <= norm_msb_s20;
             end
 
@@ -405,10 +407,10 @@ module stn_snr #(
             reg [MSB_W-1:0] msb_s22;
 
             always @(posedge clk) begin
-                part_hi_s22 <= {hi_top_s21, {RCP_SPLIT{1'b0}}} +
-                    {{(PART_HI_W - CROSS_HI_W) {1'b0}}, hi_bottom_s21};
-                part_lo_s22 <= {lo_top_s21, {RCP_SPLIT{1'b0}}} +
-                    {{(PART_LO_W - CROSS_LO_W) {1'b0}}, lo_bottom_s21};
+                part_hi_s22 <= {hi_top_s21, {QUARTER_W{1'b0}}} +
+                    {{(PART_HI_W - CROSS_BOTTOM_W) {1'b0}}, hi_bottom_s21};
+                part_lo_s22 <= {lo_top_s21, {QUARTER_W{1'b0}}} +
+                    {{(PART_LO_W - CROSS_BOTTOM_W) {1'b0}}, lo_bottom_s21};
                 msb_s22 <= msb_s21;
             end
 
