@@ -2,7 +2,7 @@ Spatial filter
 ==============
 
 ``stn_snr`` takes one window beat per clock and returns the P filtered pixels
-of that beat exactly SNR_LAT (24) clocks later. There is no backpressure and no
+of that beat exactly SNR_LAT (25) clocks later. There is no backpressure and no
 state beyond the pipeline, so the valid bit is the only flop chain that is
 reset. The sideband is delayed unchanged next to it.
 
@@ -56,34 +56,41 @@ Stage  Work
 8–9    ratio product ``d·r`` and its rounded shift
 10–11  RANGE knot select and interpolation, saturation flag carried along
 12     range weight or 16·RANGE[16], times SPATIAL_W (w, 20 bits)
-13     ``w·t`` (32 bits) and the first level of the SW tree
-14–17  remaining SW levels (SW at 17) and ST levels 1 to 4
-18     last ST level (ST at 18) and the first stage of the SW reciprocal
-19–20  rest of the SW reciprocal, ST delayed to meet it
-21     ST·RCP as two products, ST[36:18]·RCP and ST[17:0]·RCP
-22     halves added, the low 16 bits dropped
-23     shift by msb(SW), overflow flag
-24     round, clamp to 4095, bypass select
+13     ``w[19:10]·t`` and ``w[9:0]·t``, first level of the SW tree
+14     the two products added (``w·t``, 32 bits), second SW level
+15–17  remaining SW levels (SW at 17) and ST levels 1 to 3
+18–19  first two stages of the SW reciprocal, ST levels 4 and 5 (ST at 19)
+20     last stage of the SW reciprocal, ST delayed one clock to meet it
+21     ST[36:27]·RCP, ST[26:18]·RCP, ST[17:9]·RCP and ST[8:0]·RCP
+22     products added in pairs, giving ST[36:18]·RCP and ST[17:0]·RCP
+23     halves added, the low 16 bits dropped
+24     shift by msb(SW), overflow flag
+25     round, clamp to 4095, bypass select
 ====== ==================================================================
 
 The adder trees pair neighbours at each level and pass an odd term through, so
 25 terms take five levels, one add per clock.
 
+We give both wide products two stages, narrow products first and their sum
+next. Done in one stage, ``w·t`` and each half of ST·RCP missed 333 MHz at the
+slow corner by up to 0.36 ns. Cutting RCP into halves left the products of its
+upper half with no slack, so ST is cut into pieces and RCP stays whole.
+
 The final rounding ``(ST·RCP + 2^(e+16)) >> (e+17)`` is computed as
 ``((ST·RCP >> (e+16)) + 1) >> 1``. The low 16 bits of the product then never
-matter, so stage 22 adds only the upper part of the low half. The result
+matter, so stage 23 adds only the upper part of the low half. The result
 before halving is kept to 13 bits, and a set bit above them or a value of 8191
 clamps the pixel to 4095.
 
 Special cases
 -------------
 
-- SPATIAL_EN clear or a zero SW passes the center pixel at stage 24, with the
+- SPATIAL_EN clear or a zero SW passes the center pixel at stage 25, with the
   same latency as a filtered pixel. The reciprocal of a zero SW is computed
   but not used.
 - A ratio of 4096 or more selects 16·RANGE[16]. The RANGE table is still
   read at the ratio's low 12 bits and its result is dropped.
-- SNR_LAT must be at least 24. A larger value is met by extra output
+- SNR_LAT must be at least 25. A larger value is met by extra output
   registers.
 
 Resources
@@ -99,13 +106,13 @@ sigma reciprocal interpolation   10 x 8    1
 ratio ``d·r``                    12 x 18   25
 RANGE interpolation              9 x 9     25
 ``SPATIAL_W·WR``                 8 x 12    25
-``w·t``                          20 x 12   25
+``w[19:10]·t`` and ``w[9:0]·t``  10 x 12   50
 SW reciprocal interpolation      10 x 8    1
-ST·RCP, upper half               19 x 18   1
-ST·RCP, lower half               18 x 18   1
+ST[36:27]·RCP                    10 x 18   1
+other pieces of ST·RCP           9 x 18    3
 ================================ ========= =======
 
-This is 105 multipliers per pixel, 420 per clock at P = 4 and 210 at P = 2.
+This is 132 multipliers per pixel, 528 per clock at P = 4 and 264 at P = 2.
 The largest flop groups at P = 4 are the delayed window (11 x 720 bits), the
-tap distances (100 x 12 bits over 5 stages) and the two adder trees. No RAM is
-used.
+tap distances (100 x 12 bits over 5 stages), the two pieces of every ``w·t``
+(100 x 44 bits) and the two adder trees. No RAM is used.
