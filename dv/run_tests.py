@@ -421,7 +421,7 @@ def main():
             groups.setdefault(build_name(sim, test), []).append(test)
     compile_jobs = max(1, min(len(groups), args.jobs))
     with concurrent.futures.ThreadPoolExecutor(max_workers=compile_jobs) as pool:
-        per_build = max(1, args.jobs // compile_jobs)
+        per_build = max(2, -(-2 * args.jobs // compile_jobs))
         for name, build_dir, error in pool.map(lambda g: compile_build(sim, recipe, per_build, g),
                                                groups.values()):
             for test in groups[name]:

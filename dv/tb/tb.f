@@ -4,4 +4,5 @@ dv/tb/stn_axi_mem.sv
 dv/tb/stn_vec_mon.sv
 dv/checkers/stn_top_chk.sv
 dv/checkers/stn_me_chk.sv
+dv/checkers/stn_band_chk.sv
 dv/checkers/stn_bind.sv
