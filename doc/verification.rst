@@ -298,7 +298,8 @@ Checkers
 --------
 
 stn_top_chk is bound to stn_top by dv/checkers/stn_bind.sv, which also binds
-the vector monitor and the unit checkers. The checks use concurrent SVA where
+the vector monitor and the unit checkers of stn_me and stn_band, so those run
+in every top-level test too. The checks use concurrent SVA where
 the property is a simple implication and immediate assertions in a clocked
 block where they need queues of bursts. Both simulators run them (Verilator
 with ``--assert``).
@@ -319,6 +320,8 @@ W framing             ``wlast`` exactly on the last beat of each burst, no W bur
 read after write      no AR overlaps a write burst whose response has not arrived
 write after read      no AW overlaps a read burst whose last beat has not arrived
 pready                ``pready`` high in every access phase
+interrupt masking     ``irq_frame_done`` and ``irq_error`` only while their IRQ_ENABLE bit,
+                      followed from the APB writes, is set
 output framing        each output frame has the geometry in force when its first input beat
                       was presented: ``tuser`` on its first beat only, ``tlast`` every W/P
                       beats, W·H/P beats in all
