@@ -11,10 +11,13 @@ mkdir -p "$work"
 
 python3 dv/mutants/mutant_ops.py rtl/units/*.v > "$work/candidates.tsv"
 seed_file="$work/seed.$seed_name"
-yes "$seed_name" | head -c 65536 > "$seed_file"
+head -c 65536 < <(yes "$seed_name") > "$seed_file"
 
-[ -f "$table" ] || printf 'id\tclass\tfile\tline\tunit\told\tnew\ttest\n' > "$table"
-next=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+if [ ! -f "$table" ]; then
+  echo "# Deliberate test bugs: each row is a one-line fault that is applied to a copy of the RTL, never to the product, to show that the named test catches it." > "$table"
+  printf 'id\tclass\tfile\tline\tunit\told\tnew\ttest\n' >> "$table"
+fi
+next=$(( $(grep -cv '^#' "$table") ))
 for class in control data; do
   grep "^$class"$'\t' "$work/candidates.tsv" | shuf -n $(( count / 2 )) --random-source="$seed_file"
 done | sort -t$'\t' -k2,2 -k3,3n | while IFS=$'\t' read -r class file line unit old new; do
@@ -22,4 +25,4 @@ done | sort -t$'\t' -k2,2 -k3,3n | while IFS=$'\t' read -r class file line unit 
   printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$class" "$file" "$line" "$unit" "$old" "$new" "$test" >> "$table"
   next=$(( next + 1 ))
 done
-echo "table: $table, $(( $(tail -n +2 "$table" | wc -l) )) rows"
+echo "table: $table, $(( $(grep -cv '^#' "$table") - 1 )) rows"

@@ -21,14 +21,14 @@ OPERATORS = [
     (" >> ", " << "),
     ("1'b1;", "1'b0;"),
     ("1'b0;", "1'b1;"),
-    ("(!", "(("),
+    ("(!", "("),
     ("~", ""),
 ]
 
 CONTROL_WORDS = re.compile(
     r"\b(if|case)\b|valid|ready|state|count|cnt|credit|done|req|ack|sof|eol|eof|flush|busy|"
     r"release|start|full|empty|ptr|last|first|pending|grant|stall|outstanding")
-SKIP = re.compile(r"^\s*(//|/\*|\*|localparam|parameter|input|output|`|module|endmodule|genvar)")
+SKIP = re.compile(r"^\s*(//|/\*|\*|localparam|parameter|input|output|`|module|endmodule|genvar|for\s*\()")
 
 UNIT_TESTS = {
     "stn_snr": "unit/snr",

@@ -15,7 +15,8 @@ COPIED = ["rtl", "dv", "tools", "Makefile"]
 
 def read_rows(path):
     with open(path) as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def read_waivers(path):
