@@ -325,12 +325,20 @@ interrupt masking     ``irq_frame_done`` and ``irq_error`` only while their IRQ_
 output framing        each output frame has the geometry in force when its first input beat
                       was presented: ``tuser`` on its first beat only, ``tlast`` every W/P
                       beats, W·H/P beats in all
+line delay            the first beat of output row r is presented only after input row
+                      min(r + 9, H − 1) of the same frame was accepted
 ===================== ===================================================================
 
 A burst that completes at a clock edge no longer holds its range for a burst
 accepted at the same edge. The output framing check follows GEOMETRY from
 the APB writes and takes it when a ``tuser`` beat is first presented. A frame
 without ``tuser`` uses the value programmed at that time.
+
+The line delay check pairs input and output frames by their order since
+reset. That pairing is only safe while every input frame is legal and well
+formed, so the check stops at the first missing or early ``tuser``, short or
+long row or dropped frame and starts again after the next reset. The
+scenarios with malformed input are therefore not covered by it.
 
 Power-up needs one exception. Flops reset by a synchronizer output that
 starts low see no falling edge and clear only at the first clock edge, so the
@@ -429,9 +437,8 @@ SEARCH_RANGE 1 and 3                                   build_range1, build_range
 unit behaviour of stn_snr, stn_me, stn_band, stn_refrd unit/snr, unit/me, unit/band, unit/refrd
 ====================================================== =====================================
 
-The line delay (output row r only after input row r + 9) and the interrupt
-outputs are not checked at the ports. The interrupts are covered through the
-IRQ_STATUS reads of the scenarios.
+The interrupt outputs are only checked against their enables at the ports.
+IRQ_STATUS itself is covered by the register reads of the scenarios.
 
 Unit testbenches
 ----------------

@@ -369,6 +369,93 @@ module stn_top_chk #(
     end
   end
 
+  // LINE DELAY
+  // Output row r of a frame may be presented only once input row min(r + 9, H - 1) of the same
+  // frame is in. Frames are paired by their order since reset, which holds only while every
+  // input frame is legal and well formed, so the check stops at the first irregular frame
+  // (missing or early tuser, a short or long row, a dropped frame) until the next reset.
+  int unsigned in_rows_done[int];  // complete input rows per legal frame since reset
+  int unsigned in_heights[int];
+  int unsigned in_row_beats[int];
+  int in_frames;
+  int unsigned in_beats;  // beats of the current input row
+  bit in_frame;
+  bit regular;
+  bit delay_held;
+  logic [31:0] delay_geometry;  // taken when a frame's first beat is first presented
+  int out_frame;
+  int unsigned delay_pos;  // beat of the current output frame
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || !live) begin
+      in_rows_done.delete();
+      in_heights.delete();
+      in_row_beats.delete();
+      in_frames = 0;
+      in_beats = 0;
+      in_frame = 0;
+      regular = 1;
+      delay_held = 0;
+      delay_geometry = '0;
+      out_frame = -1;
+      delay_pos = 0;
+    end else begin
+      int frame;
+      int unsigned row;
+      int unsigned needed;
+
+      // OUTPUT SIDE, against the input rows of earlier edges
+      if (regular && m_axis_tvalid) begin
+        frame = (delay_pos == 0) ? out_frame + 1 : out_frame;
+        a_output_ahead : assert (in_heights.exists(frame))
+        else $error("output frame %0d presented before its input frame started", frame);
+        if (in_heights.exists(frame)) begin
+          row = delay_pos / in_row_beats[frame];
+          needed = (row + LINE_DELAY < in_heights[frame]) ? row + LINE_DELAY : in_heights[frame];
+          if (delay_pos % in_row_beats[frame] == 0) begin
+            a_line_delay : assert (in_rows_done[frame] >= needed)
+            else $error("output row %0d of frame %0d presented with %0d input rows in, %0d needed",
+                        row, frame, in_rows_done[frame], needed);
+          end
+          if (m_axis_tready) begin
+            out_frame = frame;
+            delay_pos++;
+            if (delay_pos == in_row_beats[frame] * in_heights[frame]) delay_pos = 0;
+          end
+        end
+      end
+
+      // INPUT SIDE
+      if (s_axis_tvalid && !delay_held && !in_frame) delay_geometry = geometry;
+      delay_held = s_axis_tvalid && !s_axis_tready;
+      if (regular && s_axis_tvalid && s_axis_tready) begin
+        if (!in_frame) begin
+          if (s_axis_tuser && legal(int'(delay_geometry[13:0]), int'(delay_geometry[28:16]))) begin
+            in_heights[in_frames]   = int'(delay_geometry[28:16]);
+            in_row_beats[in_frames] = int'(delay_geometry[13:0]) / PPC;
+            in_rows_done[in_frames] = 0;
+            in_frames++;
+            in_frame = 1;
+            in_beats = 0;
+          end else begin
+            regular = 0;
+          end
+        end else if (s_axis_tuser) begin
+          regular = 0;
+        end
+        if (regular) begin
+          in_beats++;
+          if (s_axis_tlast != (in_beats == in_row_beats[in_frames-1])) regular = 0;
+          if (s_axis_tlast) begin
+            in_beats = 0;
+            in_rows_done[in_frames-1]++;
+            if (in_rows_done[in_frames-1] == in_heights[in_frames-1]) in_frame = 0;
+          end
+        end
+      end
+    end
+  end
+
   // COVERAGE
   c_ar_full_burst : cover property (@(posedge clk) live && m_axi_arvalid && m_axi_arready &&
                                     m_axi_arlen == 8'd15);
