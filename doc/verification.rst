@@ -280,19 +280,19 @@ ready_drop.txt   cycles out of reset with ``s_axis_tvalid`` high and ``s_axis_tr
                  the first accepted beat, written by the testbench
 ================ ==========================================================================
 
-=============================== ===================================================================
-Command                         Action
-=============================== ===================================================================
-``B <data> <tuser> <tlast> <g>`` present one input beat until accepted, then idle g cycles
-``W <addr> <data>``              APB write with every byte strobe
-``R <addr> <expected> <mask>``   APB read, error if the masked value differs
-``I <n>``                        idle n cycles
-``D``                            drain (see above)
-``X <n>``                        reset for n cycles
-``Q RD <addr> <k>``              the k-th read of the beat at addr returns SLVERR
-``Q WR <addr> <k>``              the k-th write burst containing addr gets SLVERR
-``E``                            end of test
-=============================== ===================================================================
+================================== ============================================================
+Command                            Action
+================================== ============================================================
+``B <data> <tuser> <tlast> <g>``   present one input beat until accepted, then idle g cycles
+``W <addr> <data>``                APB write with every byte strobe
+``R <addr> <expected> <mask>``     APB read, error if the masked value differs
+``I <n>``                          idle n cycles
+``D``                              drain (see above)
+``X <n>``                          reset for n cycles
+``Q RD <addr> <k>``                the k-th read of the beat at addr returns SLVERR
+``Q WR <addr> <k>``                the k-th write burst containing addr gets SLVERR
+``E``                              end of test
+================================== ============================================================
 
 Checkers
 --------
@@ -427,6 +427,7 @@ reset during a frame with the source running           reset_mid_frame_source_ru
 reset with reads and writes outstanding,               reset_mid_traffic
 APB access and beat in the first cycle after reset
 throughput, no input stall at full rate                throughput_target
+line delay of 10 rows at full rate                     throughput_target, every well-formed case
 noise variance of a static scene                       variance_target
 accuracy against the floating-point model              accuracy_target
 motion search finds the true vector                    motion_target
