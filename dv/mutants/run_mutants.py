@@ -4,13 +4,13 @@ import argparse
 import concurrent.futures
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 WORK = os.path.join(ROOT, "build", "mutants")
-COPIED = ["rtl", "dv", "tools", "Makefile"]
 
 
 def read_rows(path):
@@ -49,22 +49,22 @@ def run(row, sim):
     copy = os.path.join(WORK, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
-    for name in COPIED:
-        source = os.path.join(ROOT, name)
-        if os.path.isdir(source):
-            shutil.copytree(source, os.path.join(copy, name), ignore=shutil.ignore_patterns("__pycache__"))
-        else:
-            shutil.copy(source, copy)
+    # The copy is the committed tree, so work in progress elsewhere never decides a kill.
+    archive = subprocess.run(["git", "-C", ROOT, "archive", "HEAD"], stdout=subprocess.PIPE, check=True)
+    subprocess.run(["tar", "-x", "-C", copy], input=archive.stdout, check=True)
     if not apply(row, copy):
         return row, "line gone", ""
-    command = [sys.executable, os.path.join(copy, "dv", "run_tests.py"), "--sim", sim, "--jobs", "2",
+    command = [sys.executable, os.path.join(copy, "dv", "run_tests.py"), "--jobs", "2",
                "--list", "dv/tests/ci.txt", row["test"]]
+    if sim:
+        command += ["--sim", sim]
     result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     with open(os.path.join(copy, "mutant.log"), "w") as log:
         log.write(result.stdout)
     lines = result.stdout.splitlines()
-    if any("compile failed" in line for line in lines):
-        return row, "no build", ""
+    # A design that does not build is no kill, whichever step reports it.
+    if any("compile failed" in line or re.search(r"simulator exit \d+: \S+:\d+: error:", line) for line in lines):
+        return row, "no build", next(line for line in lines if "FAIL" in line)
     if any(line.startswith("FAIL") for line in lines):
         detail = next(line for line in lines if line.startswith("FAIL"))
         return row, "killed", detail
@@ -78,7 +78,7 @@ def main():
     parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))
     parser.add_argument("--units", default=os.path.join(ROOT, "dv", "mutants", "enabled_units.txt"),
                         help="file naming the units whose mutants run")
-    parser.add_argument("--sim", default="verilator")
+    parser.add_argument("--sim", default=None, help="simulator recipe (the runner's default when left out)")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
