@@ -211,8 +211,10 @@ Bit Name           ERR_STATUS (sticky, any frame)                       FRAME_ST
 === ============== ==================================================== ==============================
 
 Every event that sets an ERR_STATUS bit also sets IRQ_STATUS.ERROR. A frame's
-completion sets IRQ_STATUS.FRAME_DONE and latches FRAME_STATUS and the
-statistics. ``irq_frame_done`` is IRQ_STATUS[0] AND IRQ_ENABLE[0], and
+completion latches FRAME_STATUS and the statistics and starts the division for
+STAT_SAD_MEAN. When the mean is written, at most 48 clocks later, the frame's
+context is freed, STATUS stops counting the frame and IRQ_STATUS.FRAME_DONE is
+set. ``irq_frame_done`` is IRQ_STATUS[0] AND IRQ_ENABLE[0], and
 ``irq_error`` is IRQ_STATUS[1] AND IRQ_ENABLE[1]. When an event sets a status
 bit in the same cycle as a write clears it, the bit ends set.
 

@@ -612,7 +612,8 @@ module stn_regs #(
     wire irq_clear_en = write_en && (word == W_IRQ_STATUS) && pstrb[0];
     wire [ERR_N-1:0] err_clear = err_clear_en ? pwdata[ERR_N-1:0] : {ERR_N{1'b0}};
     wire [1:0] irq_clear = irq_clear_en ? pwdata[1:0] : 2'b00;
-    wire [1:0] irq_event = {(err_event != {ERR_N{1'b0}}), close_fire};
+    // Frame done waits for the mean, so an interrupt handler reads a complete set of statistics.
+    wire [1:0] irq_event = {(err_event != {ERR_N{1'b0}}), div_busy && div_last};
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
