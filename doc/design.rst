@@ -411,7 +411,9 @@ regs_cfg           in    2·CFG_W
 
 ``tnr_credit`` is high only when the beats in flight plus the fuller of the
 two FIFOs leave room for one more beat, counting a beat issued in the same
-cycle.
+cycle. The band qualifies its registered beat with ``tnr_credit`` in the same
+cycle, so ``tnr_credit`` must come from flops and never from
+``band_win_valid`` combinationally.
 
 stn_wr
 ~~~~~~
@@ -484,8 +486,8 @@ stn_lut_interp      17-knot table with linear interpolation
 stn_ratio           the RATIO product and shift
 =================== ===========================================================================
 
-The arithmetic cells have no reset and a fixed latency, given in the include
-file:
+The arithmetic cells have no reset, no build parameters and a fixed latency,
+which the include file repeats for the units that align with them:
 
 - ``stn_lut_interp #(ENTRY_W, OUT_W, ROUND_SHIFT)``: ports ``clk``,
   ``table_in`` (17 x ENTRY_W, knot k at [k·ENTRY_W +: ENTRY_W]), ``index``
