@@ -44,6 +44,7 @@ print-params:
 	@echo $(P_$(B))
 
 test:
+	$(PYTHON) dv/model/selftest.py
 	$(PYTHON) dv/run_tests.py --list dv/tests/ci.txt
 
 # Deliberate one-line faults of the units whose own tests pass
