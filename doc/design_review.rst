@@ -14,13 +14,13 @@ First review
 #    Failing case                                              Severity Fix                                                        Covered by
 ==== ========================================================= ======== ========================================================== ==========================================
 R1   One write-completion count serves two frames, so the      high     Per buffer, the sequence number of the frame that last     multi_frame_motion, throughput_target;
-     fetch of frame n's last rows waits on frame n+1's count            started writing it and its completed rows; a read of row   read-after-write assertion in
+     fetch of frame n's last rows waits on frame n+1's count            started writing it and its completed rows; a read of row   assertion a_read_after_write in
      and the block hangs.                                               q checks the buffer that the previous frame wrote.         stn_top_chk
 R2   The MC window of a block with dx = −4 spans two entries   medium   The band fetches a block's entries one block ahead into    edge_vectors; stn_band unit test
      of one single-port row RAM in one clock.                           a two-entry buffer.
 R3   Mirrored spatial taps at rows 0, 1, H−2 and H−1 name the  medium   Each distinct row is read once and the mirror is a tap     small_frames; stn_band unit test;
-     same row twice.                                                    select after the RAM.                                      one-access assertion in stn_band_chk
-R4   The write-after-read argument named the wrong frame.      low      Argument restated (design specification, Writeback and     write-after-read assertion in
+     same row twice.                                                    select after the RAM.                                      a_cur_port in stn_band_chk
+R4   The write-after-read argument named the wrong frame.      low      Argument restated (design specification, Writeback and     assertion a_write_after_read in
                                                                         fetch).                                                    stn_top_chk
 R5   The variance target's alpha is the current-frame weight   low      Target wording kept, tested with a blend weight of 1 − a.  variance_target
      while the blend's alpha weights the reference.
@@ -36,9 +36,9 @@ R11  On a static noisy scene the strict minimum-SAD search     high     Programm
      follows the noise and the variance misses its target.
 R12  Stepped range and motion tables jump between fixed and    high     Both tables interpolated, the motion table ramps to zero;  accuracy_target
      floating point by whole steps.                                     accuracy measured one frame at a time.
-R13  Test builds with 16 outstanding reads break the           low      Each build asserts its own MAX_READS.                      outstanding-read assertion in stn_top_chk,
+R13  Test builds with 16 outstanding reads break the           low      Each build asserts its own MAX_READS.                      a_reads_outstanding in stn_top_chk,
      invariant of 8.                                                                                                               builds reads2 and reads16
-R14  The proxy pair read of row s collides with its write.     low      Row s is paired with row s − 1 from the ring while row s   one-access assertion in stn_band_chk
+R14  The proxy pair read of row s collides with its write.     low      Row s is paired with row s − 1 from the ring while row s   a_cur_port in stn_band_chk
                                                                         is written.
 ==== ========================================================= ======== ========================================================== ==========================================
 
@@ -51,7 +51,7 @@ Second review
 S1   A changed reference base address keeps the reference      high     A change of either base address is a reconfiguration,      base_address_change
      valid, so memory the previous frame never wrote is                 like a geometry change.
      blended.
-S2   With slow input, output rows run ahead of the fixed line  high     Output row r waits for min(r + 10, H) complete input rows  slow_input
+S2   With slow input, output rows run ahead of the fixed line  high     Output row r waits for min(r + 10, H) complete input rows  slow_input, a_line_delay
      delay and the window read meets the pair read in one               of its frame.
      row RAM.
 S3   Reference validity and the frame's settings are sampled   medium   One snapshot, taken when the first beat is presented,      sof_snapshot_wait
