@@ -309,7 +309,9 @@ def compile_locked(sim, recipe, jobs, test, name, build_dir):
 
 
 def param_words(recipe, params):
-    return [recipe["param"].format(name=k, value=v) for k, v in params.items()]
+    """Only the values that differ from the RTL defaults are overridden, as the Makefile does"""
+    return [recipe["param"].format(name=k, value=v) for k, v in params.items()
+            if DEFAULT_BUILD.get(k) != v]
 
 
 # RUNS
