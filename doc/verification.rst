@@ -197,6 +197,8 @@ written reads as a hash of its address. The model behaves as follows:
   outstanding.
 - ``arready``, ``awready`` and ``wready`` are dropped at random in
   ``ar_stall_pct``, ``aw_stall_pct`` and ``wr_stall_pct`` percent of cycles.
+  config.json has no ``ar_stall_pct``, so it defaults to 10 and every test
+  sees AR stalls.
 - Write data is stored as it arrives. W beats may come before their AW is
   accepted and wait for it.
 - The response of a write burst is due between ``b_lat_min`` and ``b_lat_max``

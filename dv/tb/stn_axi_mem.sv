@@ -45,7 +45,7 @@ module stn_axi_mem #(
   // SETTINGS
   int unsigned rd_lat_min = 50;
   int unsigned rd_lat_max = 300;
-  int unsigned ar_stall_pct = 0;
+  int unsigned ar_stall_pct = 10;  // no knob in config.json, so AR stalls are always on
   int unsigned aw_stall_pct = 0;
   int unsigned wr_stall_pct = 0;
   int unsigned b_lat_min = 1;
