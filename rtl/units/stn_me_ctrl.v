@@ -172,6 +172,18 @@ module stn_me_ctrl #(
     reg  [           SLOT_W-1:0] me_rp_pos_slot;
     reg  [            LANES-1:0] me_lane_on;
     reg  [     LANES*SLOT_W-1:0] me_lane_slot_q;
+
+    // The slot select reaches 2^SLOT_W rows; rows past RPROXY_ROWS read as clean.
+    localparam SLOTS_POW2 = 1 << SLOT_W;
+    wire [SLOTS_POW2-1:0] rp_poison_pad;
+
+    generate
+        if (SLOTS_POW2 > RPROXY_ROWS) begin : g_poison_pad
+            assign rp_poison_pad = {{(SLOTS_POW2 - RPROXY_ROWS) {1'b0}}, me_rp_poison};
+        end else begin : g_poison_exact
+            assign rp_poison_pad = me_rp_poison;
+        end
+    endgenerate
     reg  [      RPROXY_ROWS-1:0] me_lane_mask;
     reg  [            COL_W-1:0] me_col;
 
@@ -210,7 +222,7 @@ module stn_me_ctrl #(
             assign lane_on_next[lane] = me_fr_ref_present && in_frame;
             assign lane_hit[lane*RPROXY_ROWS+:RPROXY_ROWS] =
                 {{(RPROXY_ROWS - 1) {1'b0}}, lane_on_next[lane]} << lane_slot_next[lane*SLOT_W+:SLOT_W];
-            assign lane_poison[lane] = me_lane_on[lane] && me_rp_poison[slot_q];
+            assign lane_poison[lane] = me_lane_on[lane] && rp_poison_pad[slot_q];
         end
     endgenerate
 

@@ -181,12 +181,24 @@ module stn_me_sad #(
     reg     [LANES*PWORD_W-1:0] me_lane_word_s2;
     reg     [      PWORD_W-1:0] me_cur_word_s2;
 
+    // The slot select reaches 2^SLOT_W words; rows past RPROXY_ROWS read as zero.
+    localparam SLOTS_POW2 = 1 << SLOT_W;
+    wire [SLOTS_POW2*PWORD_W-1:0] me_rp_words;
+
+    generate
+        if (SLOTS_POW2 > RPROXY_ROWS) begin : g_slot_pad
+            assign me_rp_words = {{((SLOTS_POW2 - RPROXY_ROWS) * PWORD_W) {1'b0}}, me_rp_rdata};
+        end else begin : g_slot_exact
+            assign me_rp_words = me_rp_rdata;
+        end
+    endgenerate
+
     integer                     d;
     always @(posedge clk) begin
         if (me_valid_s1 && me_load_s1) begin
             for (d = 0; d < LANES; d = d + 1) begin
                 me_lane_word_s2[d*PWORD_W+:PWORD_W] <=
-                    me_rp_rdata[me_lane_slot[d*SLOT_W+:SLOT_W]*PWORD_W+:PWORD_W];
+                    me_rp_words[me_lane_slot[d*SLOT_W+:SLOT_W]*PWORD_W+:PWORD_W];
             end
             me_cur_word_s2 <= me_cp_rdata[me_cur_slot*PWORD_W+:PWORD_W];
         end
