@@ -1,0 +1,234 @@
+#!/usr/bin/env python3
+import argparse
+import collections
+import glob
+import importlib.util
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+WORK = os.path.join(ROOT, "build", "cov")
+OUT = os.path.join(ROOT, "build", "coverage")
+LIMIT = 90.0
+DECISIONS = ("if", "else", "elsif", "case")
+
+
+# TEST RUNS
+def export_tree(revision):
+    """A commit exported to build/cov/src, so edits made during the run are not mixed in"""
+    tree = os.path.join(WORK, "src")
+    shutil.rmtree(tree, ignore_errors=True)
+    os.makedirs(tree)
+    archive = subprocess.run(["git", "archive", revision], cwd=ROOT, stdout=subprocess.PIPE, check=True)
+    subprocess.run(["tar", "-x", "-C", tree], input=archive.stdout, check=True)
+    return tree
+
+
+def run_tests(tree, args):
+    spec = importlib.util.spec_from_file_location("run_tests", os.path.join(tree, "dv", "run_tests.py"))
+    runner = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(runner)
+    with open(os.path.join(HERE, "verilator_cov.json")) as handle:
+        recipe = json.load(handle)
+    dat_dir = os.path.join(WORK, "dat")
+    shutil.rmtree(dat_dir, ignore_errors=True)
+    os.makedirs(dat_dir)
+    results = {}
+    plain_run = runner.run_test
+    plain_report = runner.report
+
+    # The runner loads recipes from its own folder only and gives every run the same
+    # coverage file, so both are patched here. Failed runs count for nothing.
+    def run_test(sim, shared, test):
+        path = os.path.join(dat_dir, re.sub(r"\W", "_", test.name) + ".dat")
+        test = plain_run(sim, dict(shared, run=shared["run"] + ["+verilator+coverage+file+" + path]), test)
+        if test.status != "PASS" and os.path.exists(path):
+            os.remove(path)
+        return test
+
+    def report(test):
+        results[test.name] = test.status == "PASS"
+        plain_report(test)
+
+    runner.SIMS = os.path.join(WORK, "sim")
+    runner.load_recipe = lambda name: recipe
+    runner.run_test = run_test
+    runner.report = report
+    sys.argv = ["run_tests.py", "--sim", "verilator_cov", "--list", os.path.abspath(args.list),
+                "--jobs", str(args.jobs), "--cases", os.path.join(WORK, "cases")] + args.patterns
+    runner.main()
+    return results, sorted(glob.glob(os.path.join(dat_dir, "*.dat")))
+
+
+# COVERAGE DATA
+def read_points(path):
+    """Counts per point, summed over instances, builds and tests"""
+    points = collections.Counter()
+    lines = {}
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for text in handle:
+            match = re.match(r"C '(.*)' (\d+)$", text.strip())
+            if not match:
+                continue
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+            if not fields.get("f", "").startswith("rtl/"):
+                continue
+            key = (fields["f"], int(fields["l"]), int(fields.get("n", 0)), fields["t"], fields.get("o", ""))
+            points[key] += int(match.group(2))
+            lines[key] = span(fields.get("S", ""))
+    return points, lines
+
+
+def span(text):
+    numbers = set()
+    for part in filter(None, text.split(",")):
+        first, _, last = part.partition("-")
+        numbers.update(range(int(first), int(last or first) + 1))
+    return numbers
+
+
+def read_exclusions(path):
+    """Lines of the form rtl/<file>:<line>[-<line>] <reason>"""
+    exclusions = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.split("#", 1)[0].strip()
+            if not text:
+                continue
+            match = re.match(r"(\S+):(\d+)(?:-(\d+))?\s+\S", text)
+            if not match:
+                raise SystemExit("%s:%d: an exclusion needs file:line and a reason" % (path, number))
+            first = int(match.group(2))
+            exclusions.append([match.group(1), first, int(match.group(3) or first), 0])
+    return exclusions
+
+
+def excluded(exclusions, name, line):
+    for entry in exclusions:
+        if entry[0] == name and entry[1] <= line <= entry[2]:
+            entry[3] += 1
+            return True
+    return False
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def ranges(numbers):
+    spans = []
+    for number in sorted(numbers):
+        if spans and number == spans[-1][1] + 1:
+            spans[-1][1] = number
+        else:
+            spans.append([number, number])
+    return ",".join(str(a) if a == b else "%d-%d" % (a, b) for a, b in spans)
+
+
+def summarize(points, lines, exclusions):
+    files = collections.defaultdict(lambda: {"lines": {}, "branches": {}})
+    for key, count in points.items():
+        name, line, column, kind, comment = key
+        if (kind == "branch" or comment in DECISIONS) and not excluded(exclusions, name, line):
+            files[name]["branches"][(line, column, comment)] = count > 0
+        for number in lines[key]:
+            if not excluded(exclusions, name, number):
+                hit = files[name]["lines"].get(number, False)
+                files[name]["lines"][number] = hit or count > 0
+    return files
+
+
+# REPORT
+def write_summary(files, exclusions, results, label):
+    rows = []
+    totals = [0, 0, 0, 0]
+    for name in sorted(files):
+        line_map, branch_map = files[name]["lines"], files[name]["branches"]
+        figures = [sum(line_map.values()), len(line_map), sum(branch_map.values()), len(branch_map)]
+        totals = [a + b for a, b in zip(totals, figures)]
+        rows.append((name, figures))
+    out = ["Line and branch coverage of rtl/ (%s, %d test runs)" % (label, len(results)),
+           "Branches are the outcomes of every if, case item and ?: operator.",
+           "Counts are summed over instances, builds and tests.", ""]
+    form = "%-34s %13s %7s %13s %7s"
+    out.append(form % ("file", "lines", "", "branches", ""))
+    for name, (lh, lt, bh, bt) in rows + [("total", totals)]:
+        out.append(form % (name, "%d/%d" % (lh, lt), "%.1f%%" % percent(lh, lt),
+                           "%d/%d" % (bh, bt), "%.1f%%" % percent(bh, bt)))
+    out += ["", "Exclusions applied (points or lines)"]
+    out += ["  %s:%d-%d  %d" % tuple(entry) for entry in exclusions] or ["  none"]
+    out += ["", "Branches never taken (file:line:column kind)"]
+    for name in sorted(files):
+        for (line, column, comment), hit in sorted(files[name]["branches"].items()):
+            if not hit:
+                out.append("  %s:%d:%d %s" % (name, line, column, comment))
+    out += ["", "Lines never run"]
+    for name in sorted(files):
+        missed = [n for n, hit in files[name]["lines"].items() if not hit]
+        if missed:
+            out.append("  %s: %s" % (name, ranges(missed)))
+    out += ["", "Failed test runs"]
+    out += ["  " + name for name, passed in sorted(results.items()) if not passed] or ["  none"]
+    os.makedirs(OUT, exist_ok=True)
+    with open(os.path.join(OUT, "summary.txt"), "w") as handle:
+        handle.write("\n".join(out) + "\n")
+    return totals
+
+
+# MAIN
+def main():
+    parser = argparse.ArgumentParser(description="Line and branch coverage of the RTL with Verilator")
+    parser.add_argument("patterns", nargs="*", help="run only tests whose name matches")
+    parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests", "ci.txt"), help="test list")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="parallel runs")
+    parser.add_argument("--commit", help="measure this commit instead of the working tree")
+    parser.add_argument("--report-only", action="store_true", help="merge the .dat files of the last run")
+    args = parser.parse_args()
+
+    results_path = os.path.join(WORK, "results.json")
+    if args.report_only:
+        with open(results_path) as handle:
+            saved = json.load(handle)
+        results, label = saved["results"], saved["label"]
+        tree = os.path.join(WORK, "src") if label.startswith("commit") else ROOT
+        dat_files = sorted(glob.glob(os.path.join(WORK, "dat", "*.dat")))
+    else:
+        tree, label = ROOT, "working tree"
+        if args.commit:
+            revision = subprocess.run(["git", "rev-parse", "--short", args.commit], cwd=ROOT,
+                                      stdout=subprocess.PIPE, text=True, check=True).stdout.strip()
+            tree, label = export_tree(revision), "commit " + revision
+        results, dat_files = run_tests(tree, args)
+        with open(results_path, "w") as handle:
+            json.dump({"results": results, "label": label}, handle)
+
+    # merge, annotate and count
+    merged = os.path.join(OUT, "merged.dat")
+    os.makedirs(OUT, exist_ok=True)
+    if dat_files:
+        subprocess.run(["verilator_coverage", "--write", merged] + dat_files, cwd=tree, check=True)
+        shutil.rmtree(os.path.join(OUT, "annotated"), ignore_errors=True)
+        subprocess.run(["verilator_coverage", "--annotate", os.path.join(OUT, "annotated"),
+                        "--annotate-min", "1", merged], cwd=tree, stdout=subprocess.DEVNULL, check=True)
+        points, lines = read_points(merged)
+    else:
+        points, lines = {}, {}
+    exclusions = read_exclusions(os.path.join(HERE, "exclusions.txt"))
+    lh, lt, bh, bt = write_summary(summarize(points, lines, exclusions), exclusions, results, label)
+
+    checks = list(results.values()) + [lt > 0 and percent(lh, lt) >= LIMIT,
+                                       bt > 0 and percent(bh, bt) >= LIMIT]
+    print("line coverage %.1f%% (%d/%d), branch coverage %.1f%% (%d/%d)"
+          % (percent(lh, lt), lh, lt, percent(bh, bt), bh, bt))
+    print("summary in %s" % os.path.relpath(os.path.join(OUT, "summary.txt")))
+    print("%d passed, %d failed" % (checks.count(True), checks.count(False)))
+    return 0 if all(checks) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
