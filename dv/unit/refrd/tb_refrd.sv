@@ -201,6 +201,9 @@ module tb_refrd #(
     int n_entries = 0;
     int filled_rows = 0;
     int fill_row_job[$];                     // job of every filled row since the flush
+    int row_beats_in[longint];               // read beats taken for (job, row)
+    bit fill_due = 1'b0;                     // a whole entry was held with the band ready
+    int n_fill_due = 0;
 
     // handshake events for the drivers
     bit r_acc_evt = 1'b0;
@@ -233,6 +236,7 @@ module tb_refrd #(
                  nf, n_bursts, n_entries, n_err_beats, n_rd_err, max_outstanding);
         $display("refrd: %0d speculative rows, %0d at the speculation limit, %0d rows taking the last ring row, %0d bursts cut at 4 KB, %0d flushes with the fill held",
                  n_spec_rows, n_spec_limit, n_ring_full, n_split, n_holds);
+        $display("refrd: %0d clocks with a whole entry held and the band ready", n_fill_due);
         $display("%0d passed, %0d failed", n_pass, n_fail);
 `ifdef VERILATOR
         if (n_fail > 0) $error("tb_refrd failed");
@@ -268,6 +272,31 @@ module tb_refrd #(
             if (px < fr_w[f]) d[i] = img[f][y][px][pos%PIX_W];
         end
         return d;
+    endfunction
+
+    // whole entries of the row being unpacked that have not gone into the fill register
+    function automatic int entries_held();
+        int j;
+        int y;
+        int sent;
+        int beats;
+        int whole;
+        j    = fl_job;
+        y    = fl_row;
+        sent = fl_ent + ((rd_fill_valid === 1'b1) ? 1 : 0);
+        if (j >= n_started) return 0;
+        if (rd_fill_valid === 1'b1 && fl_ent == entries_per_row(fr_w[j]) - 1) begin
+            y++;
+            if (y == fr_h[j]) begin
+                y = 0;
+                j++;
+            end
+            sent = 0;
+            if (j >= n_started) return 0;
+        end
+        beats = row_beats_in.exists(key2(j, y)) ? row_beats_in[key2(j, y)] : 0;
+        whole = (beats == fr_s[j]) ? entries_per_row(fr_w[j]) : (AXI_DW * beats) / ENTRY_W;
+        return whole - sent;
     endfunction
 
     function automatic logic [CFG_W-1:0] make_cfg(int f);
@@ -433,6 +462,15 @@ module tb_refrd #(
                 end
             end
 
+            // FILL RATE
+            // With the band ready, an entry whose bits have all arrived goes out in the next clock.
+            if (fill_due && rd_fill_valid !== 1'b1) begin
+                fail($sformatf("fill idle for a clock with a whole entry of job %0d row %0d held and the band ready",
+                               fl_job, fl_row));
+            end
+            fill_due = (band_fill_ready === 1'b1) && !regs_flush && (entries_held() > 0);
+            if (fill_due) n_fill_due++;
+
             // R
             r_acc_evt = m_axi_rvalid && m_axi_rready;
             if (r_acc_evt) begin
@@ -447,6 +485,8 @@ module tb_refrd #(
                         burst_err = 1'b1;
                         last_err_cycle = cycle;
                     end
+                    if (row_beats_in.exists(key2(rq_job[0], rq_row[0]))) row_beats_in[key2(rq_job[0], rq_row[0])]++;
+                    else row_beats_in[key2(rq_job[0], rq_row[0])] = 1;
                     r_beat++;
                     if (r_beat == rq_len[0]) begin
                         void'(rq_job.pop_front());
@@ -878,6 +918,8 @@ module tb_refrd #(
             else n_pass++;
         end
         if (rq_job.size() != 0) fail($sformatf("%0d reads still outstanding", rq_job.size()));
+        if (n_fill_due == 0) fail("the fill rate was never measured");
+        else n_pass++;
         if (n_err_beats > 0 && (n_rd_err < n_err_bursts || n_rd_err > n_err_beats)) begin
             fail($sformatf("%0d rd_err pulses for %0d error beats in %0d bursts", n_rd_err, n_err_beats, n_err_bursts));
         end else begin
