@@ -169,11 +169,11 @@ module stn_band_chk #(
     else $error("%0d current proxy rows started without credit", cp_held);
 
     a_ref_held :
-    assert property (@(posedge clk) disable iff (!rst_n || !settled) (ref_held <= REF_ROWS) && (ref_complete <= REF_ROWS))
+    assert property (@(posedge clk) disable iff (!rst_n || !settled) (int'(ref_held) <= REF_ROWS) && (int'(ref_complete) <= REF_ROWS))
     else $error("reference ring holds %0d rows", ref_held);
 
     a_rp_held :
-    assert property (@(posedge clk) disable iff (!rst_n || !settled) rp_held <= RPROXY_ROWS)
+    assert property (@(posedge clk) disable iff (!rst_n || !settled) int'(rp_held) <= RPROXY_ROWS)
     else $error("%0d reference proxy rows started without credit", rp_held);
 
     a_vec_done :

@@ -118,7 +118,7 @@ module stn_me_chk #(
     else $error("more current proxy rows held than the buffer has");
 
     a_rp_held :
-    assert property (@(posedge clk) disable iff (!rst_n) rp_held <= RPROXY_ROWS)
+    assert property (@(posedge clk) disable iff (!rst_n) int'(rp_held) <= RPROXY_ROWS)
     else $error("more reference proxy rows held than the ring has");
 
     a_vec_claimed :
@@ -149,7 +149,7 @@ module stn_me_chk #(
 
     a_rp_complete :
     assert property (@(posedge clk) disable iff (!rst_n)
-        |me_rpram_rd_req |-> me_run && me_fr_ref_present && (rp_ahead > {{(CNT_W - 2) {1'b0}}, me_rp_need}) && (rp_ahead <= RPROXY_ROWS))
+        |me_rpram_rd_req |-> me_run && me_fr_ref_present && (rp_ahead > {{(CNT_W - 2) {1'b0}}, me_rp_need}) && (int'(rp_ahead) <= RPROXY_ROWS))
     else $error("search read a reference proxy row that is not complete");
 
     a_rp_no_ref :
