@@ -2,10 +2,10 @@ Design review
 =============
 
 The architecture plan was reviewed twice before the RTL was written, each time
-by reviewers who had only the requirements and the plan and who worked
-concrete cases through it. Every finding below was checked against the plan,
-and the design specification carries the fix. The last column names the test
-or run in this repository that covers the case.
+from the requirements and the plan alone, by working concrete cases through
+it. Every finding below was checked against the plan, and the design
+specification carries the fix. The last column names the test or run in this
+repository that covers the case.
 
 First review
 ------------
