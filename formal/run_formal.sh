@@ -17,6 +17,7 @@ for file in ${1:-*.sby}; do
         config=$(sby --dumpcfg "$file" "$task")
         mode=$(awk '$1 == "mode" { print $2 }' <<<"$config")
         depth=$(awk '$1 == "depth" { print $2 }' <<<"$config")
+        rm -rf "$dir"
         start=$(date +%s.%N)
         timeout --kill-after=10 "$limit" sby -f --prefix "$build/$name" "$file" "$task" >"$build/${name}_$task.log" 2>&1
         code=$?
@@ -33,7 +34,13 @@ for file in ${1:-*.sby}; do
         else
             failed=$((failed + 1))
         fi
-        printf '%-28s %-6s depth %-4s %-8s %6.1f s\n' "$name/$task" "$mode" "$depth" "$result" "$seconds"
+        case $mode in
+            prove) method="k-induction, k=$depth" ;;
+            bmc) method="bounded, $depth clocks" ;;
+            cover) method="cover, $depth clocks" ;;
+            *) method="$mode $depth" ;;
+        esac
+        printf '%-24s %-22s %-8s %6.1f s\n' "$name/$task" "$method" "$result" "$seconds"
     done
 done
 
