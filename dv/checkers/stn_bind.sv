@@ -42,3 +42,28 @@ bind stn_band stn_band_chk #(
     .MAX_READS       (MAX_READS),
     .ADDR_WIDTH      (ADDR_WIDTH)
 ) u_band_chk (.*);
+
+// CONCURRENT FORMS OF THE FORMAL PROPERTIES
+bind stn_fifo stn_formal_fifo_chk #(
+    .DATA_W (DATA_W),
+    .DEPTH  (DEPTH),
+    .LEVEL_W(LEVEL_W)
+) u_formal_chk (.*);
+
+bind stn_refrd_ar stn_formal_ar_chk #(
+    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+    .MAX_WIDTH       (MAX_WIDTH),
+    .MAX_HEIGHT      (MAX_HEIGHT),
+    .SEARCH_RANGE    (SEARCH_RANGE),
+    .MAX_READS       (MAX_READS),
+    .ADDR_WIDTH      (ADDR_WIDTH)
+) u_formal_chk (.*);
+
+bind stn_wr stn_formal_wr_chk #(
+    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+    .MAX_WIDTH       (MAX_WIDTH),
+    .MAX_HEIGHT      (MAX_HEIGHT),
+    .SEARCH_RANGE    (SEARCH_RANGE),
+    .MAX_READS       (MAX_READS),
+    .ADDR_WIDTH      (ADDR_WIDTH)
+) u_formal_chk (.*);

@@ -5,4 +5,5 @@ dv/tb/stn_vec_mon.sv
 dv/checkers/stn_top_chk.sv
 dv/checkers/stn_me_chk.sv
 dv/checkers/stn_band_chk.sv
+dv/checkers/stn_formal_chk.sv
 dv/checkers/stn_bind.sv
