@@ -17,12 +17,12 @@ P_reads16   := MAX_READS=16
 P_range1    := SEARCH_RANGE=1
 P_range3    := SEARCH_RANGE=3
 
-.PHONY: all ci lint lint-verilator lint-slang test elab synth mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test elab formal coverage synth mutants clean
 
 all: lint test elab
 
 # The README's test command: everything CI runs
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 lint: lint-verilator lint-slang
 
@@ -46,6 +46,10 @@ print-params:
 test:
 	$(PYTHON) dv/model/selftest.py
 	$(PYTHON) dv/run_tests.py --list dv/tests/ci.txt
+
+# Proofs at small sizes
+formal:
+	bash formal/run_formal.sh
 
 # Deliberate one-line faults of the units whose own tests pass
 mutants:
