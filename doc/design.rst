@@ -53,7 +53,8 @@ Start of frame
    ``tuser``.
 #. A legal frame waits for a free context. A reconfiguring frame (WIDTH,
    HEIGHT, PHASE or either base address differs from the last legal frame)
-   also raises ``regs_spec_stop`` and waits until both contexts are closed and
+   also raises ``regs_spec_stop``, lets one cycle pass so that a row started
+   in the cycle before is seen, and waits until both contexts are closed and
    ``rd_busy`` is low. It then pulses ``regs_flush``, and the frame is granted
    in the next cycle with REF_PRESENT clear.
 #. On grant the context is loaded and ``regs_sof_ack`` and ``regs_frame_start``
@@ -62,13 +63,18 @@ Start of frame
 
 The flush empties the reference side: ``stn_refrd`` drops its jobs,
 ``stn_band`` empties the reference ring and ``stn_me`` its reference proxy
-rows. Nothing else is in flight at that point, so no data is lost. The first
-frame after reset behaves as a flushed one.
+rows. ``rd_busy`` is high from a row's bad-bit query, through its bursts
+(including an AR that waits for ``arready``), until its last entry has left
+the unpack stage, so no read of a dropped job is in flight at that point. The
+first frame after reset behaves as a flushed one.
 
-A context closes when ``tnr_frame_done`` (the frame's last output beat was
-accepted) and ``wr_frame_done`` (its last write response arrived) have both
-been seen for it. The statistics and FRAME_STATUS are then latched and
-IRQ_STATUS.FRAME_DONE is set.
+A frame completes when ``tnr_frame_done`` (its last output beat was accepted)
+and ``wr_frame_done`` (its last write response arrived) have both been seen
+for it. The statistics and FRAME_STATUS are then latched and the mean best SAD
+is divided out, one quotient bit per clock. When the mean is written the
+context closes and IRQ_STATUS.FRAME_DONE is set. One divider serves both
+contexts, so a frame that completes during the other frame's division waits
+for it.
 
 Row flow
 --------
@@ -86,8 +92,8 @@ Buffer                        Producer                 Consumer and release     
 current ring                  ingress write            output row min(r+4, H-1)     16
 reference ring                ``stn_refrd`` fill       output row min(q+2R, H-1)    16 + 4R
 current proxy rows            odd current rows         search of the proxy row      2
-reference proxy rows          odd reference rows       search of proxy row q + R    2R + 4
-vector buffer                 ``stn_me``               output of the block row      2 block rows
+reference proxy rows          odd reference rows       search of min(q+R, H/2-1)    2R + 4
+vector buffer                 ``stn_me``               output of the block row      2 banks
 ============================= ======================== ============================ ===========
 
 Output row r of a frame is started when all of these hold:
@@ -100,7 +106,9 @@ The vectors of block row k need current proxy row 4k + 3, which is complete at
 the end of input row 8k + 7, and a search of 2 row times, so in unstalled flow
 output row 8k starts just after input row 8k + 9 ends. The ring then holds
 current rows s − 14 to s while row s arrives (15 of 16) and reference rows
-s − 14 to s + 2R − 1 with 2R + 2 rows of prefetch.
+s − 10 − 2R to s + 2R − 1 (4R + 10 of 4R + 16), which leaves 6 rows of
+prefetch at every search range. The vector buffer has one bank per block-row
+parity, so the search writes block row k + 1 while the band reads block row k.
 
 Every row RAM has one port and is touched at most once per clock. The ports
 that use a row are kept apart by the row schedule, not by time slots:
@@ -457,7 +465,7 @@ regs_frame_start   in    1              pulse, a frame was granted
 regs_frame_ctx     in    1
 regs_spec_stop     in    1
 regs_flush         in    1
-rd_busy            out   1              a read is outstanding
+rd_busy            out   1              a row is queried, requested or unpacked
 rd_err             out   1              pulse, a read response was not OKAY
 regs_cfg           in    2·CFG_W
 ================== ===== ============== =====================================================

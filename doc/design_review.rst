@@ -61,3 +61,34 @@ S4   The bad-row range grows after its rows were fetched, so   high     One bad 
 S5   Zero padding of a short line leaks through the spatial    medium   An input row's flag marks output rows r − 4 to r + 4       flagged_row_footprint
      filter into rows kept as good reference.                           flagged.
 ==== ========================================================= ======== ========================================================== ==========================================
+
+Review of the changed design
+----------------------------
+
+The speculative fetch limit, the reconfiguration flush, the row flow, the
+per-row bad bits and the late frame-done interrupt were reviewed again the
+same way once the RTL existed. The RTL already held in F1, F2, F6 and F7, and
+the specification was corrected to say what it does.
+
+==== ========================================================= ======== ========================================================== ==========================================
+#    Failing case                                              Severity Fix or reason for none                                     Covered by
+==== ========================================================= ======== ========================================================== ==========================================
+F1   A flush overtakes a read whose AR still waits for         high     ``rd_busy`` covers a row from its bad-bit query to its     geometry_change, base_address_change;
+     ``arready``, and its data lands in the emptied ring.               last unpacked entry, and the flush waits one cycle after   unit/refrd (rd_busy checks)
+                                                                        ``regs_spec_stop`` rises.
+F2   Two frames complete within one division of the mean, so   medium   One divider; a completion waits for the previous          reset_mid_traffic, multi_frame_motion
+     the statistics of one frame are signalled with the                 division, and the context closes when its mean is
+     other's values.                                                    written.
+F3   Reference proxy rows of a frame's last R rows are never   medium   Released at the search of min(q + R, H/2 − 1).             multi_frame_motion, geometry_change
+     released, so the reconfiguration wait hangs.
+F4   The stated reference ring occupancy holds for R = 2 only. low      Restated as 4R + 10 rows in use and 6 of prefetch.          build_range1, build_range3
+F5   One single-port vector buffer would meet the search's     low      One bank per block-row parity.                             unit/me, edge_vectors
+     write and the band's read.
+F6   A row is counted complete before its write error reaches  low      The bad map serializes the error's read-modify-write       bad_rows_per_row, write_error
+     the bad map, so a query reads a stale bit.                         before any query.
+F7   A SCENE_CUT write meets its own self-clear.               low      The write wins and applies to the next frame.              none: the cycle cannot be placed from
+                                                                                                                                   the stimulus files
+F8   A flagged current row enters the proxy of its block row,  low      None: rows inside the flag footprint are spatial-only,     flagged_row_footprint (footprint only)
+     so unflagged rows of that block row blend with a vector            and a wrong vector on other rows only raises the motion
+     found on padded data, and the block's SAD is counted.              index, which the motion table turns into fallback.
+==== ========================================================= ======== ========================================================== ==========================================

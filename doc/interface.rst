@@ -189,8 +189,8 @@ Offset      Register               S    Reset        Fields
 =========== ====================== ==== ============ ==============================================
 
 SCENE_CUT clears itself when a frame's registers are copied, so it applies to
-exactly one frame. A SCENE_CUT written after that copy applies to the next
-frame. With the reset values every weight and every LUT point is zero, so the
+exactly one frame. A SCENE_CUT written after that copy, or by a CTRL write in
+the cycle of the copy, applies to the next frame. With the reset values every weight and every LUT point is zero, so the
 block passes its input unchanged.
 
 ERR_STATUS and FRAME_STATUS share one bit layout:
@@ -214,7 +214,9 @@ Every event that sets an ERR_STATUS bit also sets IRQ_STATUS.ERROR. A frame's
 completion latches FRAME_STATUS and the statistics and starts the division for
 STAT_SAD_MEAN. When the mean is written, at most 48 clocks later, the frame's
 context is freed, STATUS stops counting the frame and IRQ_STATUS.FRAME_DONE is
-set. ``irq_frame_done`` is IRQ_STATUS[0] AND IRQ_ENABLE[0], and
+set. A frame that completes while the previous frame's mean is being divided
+waits for that division first, so its registers never overwrite a set that
+has not been signalled. ``irq_frame_done`` is IRQ_STATUS[0] AND IRQ_ENABLE[0], and
 ``irq_error`` is IRQ_STATUS[1] AND IRQ_ENABLE[1]. When an event sets a status
 bit in the same cycle as a write clears it, the bit ends set.
 
