@@ -76,12 +76,12 @@ the specification was corrected to say what it does.
 F1   A flush overtakes a read whose AR still waits for         high     ``rd_busy`` covers a row from its bad-bit query to its     geometry_change, base_address_change;
      ``arready``, and its data lands in the emptied ring.               last unpacked entry, and the flush waits one cycle after   unit/refrd (rd_busy checks)
                                                                         ``regs_spec_stop`` rises.
-F2   Two frames complete within one division of the mean, so   medium   One divider; a completion waits for the previous          reset_mid_traffic, multi_frame_motion
+F2   Two frames complete within one division of the mean, so   medium   One divider; a completion waits for the previous           reset_mid_traffic, multi_frame_motion
      the statistics of one frame are signalled with the                 division, and the context closes when its mean is
      other's values.                                                    written.
 F3   Reference proxy rows of a frame's last R rows are never   medium   Released at the search of min(q + R, H/2 − 1).             multi_frame_motion, geometry_change
      released, so the reconfiguration wait hangs.
-F4   The stated reference ring occupancy holds for R = 2 only. low      Restated as 4R + 10 rows in use and 6 of prefetch.          build_range1, build_range3
+F4   The stated reference ring occupancy holds for R = 2 only. low      Restated as 4R + 10 rows in use and 6 of prefetch.         build_range1, build_range3
 F5   One single-port vector buffer would meet the search's     low      One bank per block-row parity.                             unit/me, edge_vectors
      write and the band's read.
 F6   A row is counted complete before its write error reaches  low      The bad map serializes the error's read-modify-write       bad_rows_per_row, write_error
