@@ -1,0 +1,97 @@
+#!/usr/bin/env python3
+"""Prove a row of the mutant table equivalent to the design: gatesyn writes the original unit
+as the reference and synthesizes the mutated copy, and eqcheck compares both from reset."""
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv", "mutants"))
+import run_mutants  # noqa: E402
+
+LIB_DIR = os.path.join(os.environ.get("FLOW_HOME", "/opt/orfs/flow"), "platforms", "asap7", "lib", "NLDM")
+CELL_LIBS = ["asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz", "asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz",
+             "asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz", "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib",
+             "asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"]
+MACRO_LIBS = ["fakeram7_64x256.lib", "fakeram7_256x256.lib", "fakeram7_2048x39.lib"]
+MACROS = [os.path.splitext(name)[0] for name in MACRO_LIBS]
+
+
+def rtl_sources():
+    sources = []
+    with open(os.path.join(ROOT, "rtl", "stn_top.f")) as handle:
+        for line in handle:
+            line = line.strip()
+            if line and not line.startswith(("#", "+", "//")):
+                sources.append(line)
+    return sources
+
+
+def quoted(items):
+    return "[" + ", ".join("'%s'" % item for item in items) + "]"
+
+
+def run(command, log):
+    with open(log, "w") as handle:
+        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+    if result.returncode != 0:
+        with open(log) as handle:
+            sys.stdout.write(handle.read()[-3000:])
+        raise SystemExit("%s failed, see %s" % (command[0], log))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("id", help="row of dv/mutants/mutants.tsv")
+    parser.add_argument("--top", required=True, help="module compared, the unit or a wrapper around it")
+    parser.add_argument("--extra", action="append", default=[], help="further source, such as a wrapper")
+    parser.add_argument("--wall", type=int, default=1800, help="time budget of the check, seconds")
+    args = parser.parse_args()
+
+    rows = {row["id"]: row for row in run_mutants.read_rows(os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))}
+    row = rows[args.id]
+    work = os.path.join(ROOT, "build", "mutants", "equiv", args.id)
+    shutil.rmtree(work, ignore_errors=True)
+
+    # Golden and candidate trees, the candidate with the mutant applied
+    sources = rtl_sources() + args.extra
+    for side in ("golden", "candidate"):
+        for path in sources:
+            os.makedirs(os.path.dirname(os.path.join(work, "in", side, path)), exist_ok=True)
+            shutil.copy(os.path.join(ROOT, path), os.path.join(work, "in", side, path))
+    if not run_mutants.apply(row, os.path.join(work, "in", "candidate")):
+        raise SystemExit("%s: line gone" % args.id)
+
+    include = ["-I", os.path.join(ROOT, "rtl", "include")]
+    boxes = [word for macro in MACROS for word in ("--blackbox", macro)]
+    golden = [os.path.join("in", "golden", path) for path in sources]
+    candidate = [os.path.join("in", "candidate", path) for path in sources]
+    os.chdir(work)
+
+    # The original as word-level reference, the mutant synthesized with the macros as boxes
+    run(["gatesyn", "ref", "--top", args.top] + boxes + include + ["-o", "in/ref.v", "--findings", "in/ref.findings"] +
+        golden + [os.path.join(ROOT, "tools", "macro_ports.v")], "ref.log")
+    libs = [os.path.join(LIB_DIR, name) for name in CELL_LIBS + MACRO_LIBS]
+    run(["gatesyn", "--top", args.top, "--same-polarity", "--stages", "in/st", "-o", "in/net.v"] +
+        [word for lib in libs for word in ("--lib", lib)] + include + candidate, "synth.log")
+
+    # Both designs from a reset of one clock; registers may differ in number and value
+    with open("job.yaml", "w") as handle:
+        handle.write("input_paths:\n  - ['in/ref.v', 'in/ref.v.boxes']\n  - ['in/net.v', 'in/ref.v.boxes']\n")
+        handle.write("verilog_design1_top: '%s'\nverilog_design2_top: '%s'\n" % (args.top, args.top))
+        handle.write("liberty_files: %s\n" % quoted(os.path.join(LIB_DIR, name) for name in CELL_LIBS))
+        handle.write("mode: reset\nreset: {rst_n: 0}\nreset_cycles: 1\ngolden_x: free\ncoarse_cells: true\n")
+        handle.write("clock: ['clk']\nhints: ['in/st']\nreport_json: report.json\nlog_file: check.log\n")
+        handle.write("budget_wall_s: %d\n" % args.wall)
+    result = subprocess.run(["eqcheck", "--config", "job.yaml"], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True)
+    verdict = [line for line in result.stdout.splitlines() if "Verdict:" in line]
+    print("%s %s: %s" % (args.id, args.top, verdict[-1].split("Verdict:", 1)[1].strip() if verdict else
+                         "no verdict, exit %d" % result.returncode))
+    return result.returncode
+
+
+if __name__ == "__main__":
+    sys.exit(main())
