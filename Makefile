@@ -17,7 +17,7 @@ P_reads16   := MAX_READS=16
 P_range1    := SEARCH_RANGE=1
 P_range3    := SEARCH_RANGE=3
 
-.PHONY: all ci lint lint-verilator lint-slang test elab formal coverage synth mutants clean
+.PHONY: all ci lint lint-verilator lint-slang format test elab formal coverage synth mutants clean
 
 all: lint test elab
 
@@ -39,6 +39,10 @@ lint-slang:
 	  echo "slang lint: $$b"; \
 	  slang -q -Irtl/include -f $(RTL_LIST) $(MACROS) --top stn_top $$params; \
 	done
+
+# Verible formatting of the RTL in place, with the project's settings
+format:
+	verible-verilog-format --flagfile=rtl/verible.flags --inplace rtl/stn_top.v rtl/units/*.v rtl/common/*.v
 
 print-params:
 	@echo $(P_$(B))
