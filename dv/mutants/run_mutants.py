@@ -51,16 +51,26 @@ def make_copy(name):
     return copy
 
 
+NEAR_LINES = 20
+
+
+def fold(text):
+    return " ".join(text.split())
+
+
 def apply(row, copy):
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
     number = int(row["line"]) - 1
-    if not (0 <= number < len(lines) and lines[number].strip() == row["old"]):
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+    # White space is folded, so a reformatted line still matches its row.
+    old = fold(row["old"])
+    if not (0 <= number < len(lines) and fold(lines[number]) == old):
+        # A line that moved is the nearest copy of its text, within a few lines.
+        matches = [i for i, text in enumerate(lines) if fold(text) == old and abs(i - number) <= NEAR_LINES]
+        if not matches:
             return False
-        number = matches[0]
+        number = min(matches, key=lambda i: abs(i - number))
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     with open(path, "w") as handle:
