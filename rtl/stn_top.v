@@ -7,71 +7,71 @@ module stn_top #(
     parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // PIXEL INPUT
-    input  wire                          s_axis_tvalid,
-    output wire                          s_axis_tready,
+    input  wire                           s_axis_tvalid,
+    output wire                           s_axis_tready,
     input  wire [12*PIXELS_PER_CLOCK-1:0] s_axis_tdata,
-    input  wire                          s_axis_tuser,
-    input  wire                          s_axis_tlast,
+    input  wire                           s_axis_tuser,
+    input  wire                           s_axis_tlast,
 
     // PIXEL OUTPUT
-    output wire                          m_axis_tvalid,
-    input  wire                          m_axis_tready,
+    output wire                           m_axis_tvalid,
+    input  wire                           m_axis_tready,
     output wire [12*PIXELS_PER_CLOCK-1:0] m_axis_tdata,
-    output wire                          m_axis_tuser,
-    output wire                          m_axis_tlast,
+    output wire                           m_axis_tuser,
+    output wire                           m_axis_tlast,
 
     // REGISTERS
-    input  wire                          psel,
-    input  wire                          penable,
-    input  wire                          pwrite,
-    input  wire [11:0]                   paddr,
-    input  wire [31:0]                   pwdata,
-    input  wire [3:0]                    pstrb,
-    input  wire [2:0]                    pprot,
-    output wire [31:0]                   prdata,
-    output wire                          pready,
-    output wire                          pslverr,
+    input  wire        psel,
+    input  wire        penable,
+    input  wire        pwrite,
+    input  wire [11:0] paddr,
+    input  wire [31:0] pwdata,
+    input  wire [ 3:0] pstrb,
+    input  wire [ 2:0] pprot,
+    output wire [31:0] prdata,
+    output wire        pready,
+    output wire        pslverr,
 
     // REFERENCE READ
-    output wire                          m_axi_arvalid,
-    input  wire                          m_axi_arready,
-    output wire [ADDR_WIDTH-1:0]         m_axi_araddr,
-    output wire [7:0]                    m_axi_arlen,
-    output wire [2:0]                    m_axi_arsize,
-    output wire [1:0]                    m_axi_arburst,
-    output wire [3:0]                    m_axi_arcache,
-    output wire [2:0]                    m_axi_arprot,
-    input  wire                          m_axi_rvalid,
-    output wire                          m_axi_rready,
-    input  wire [127:0]                  m_axi_rdata,
-    input  wire [1:0]                    m_axi_rresp,
-    input  wire                          m_axi_rlast,
+    output wire                  m_axi_arvalid,
+    input  wire                  m_axi_arready,
+    output wire [ADDR_WIDTH-1:0] m_axi_araddr,
+    output wire [           7:0] m_axi_arlen,
+    output wire [           2:0] m_axi_arsize,
+    output wire [           1:0] m_axi_arburst,
+    output wire [           3:0] m_axi_arcache,
+    output wire [           2:0] m_axi_arprot,
+    input  wire                  m_axi_rvalid,
+    output wire                  m_axi_rready,
+    input  wire [         127:0] m_axi_rdata,
+    input  wire [           1:0] m_axi_rresp,
+    input  wire                  m_axi_rlast,
 
     // REFERENCE WRITE
-    output wire                          m_axi_awvalid,
-    input  wire                          m_axi_awready,
-    output wire [ADDR_WIDTH-1:0]         m_axi_awaddr,
-    output wire [7:0]                    m_axi_awlen,
-    output wire [2:0]                    m_axi_awsize,
-    output wire [1:0]                    m_axi_awburst,
-    output wire [3:0]                    m_axi_awcache,
-    output wire [2:0]                    m_axi_awprot,
-    output wire                          m_axi_wvalid,
-    input  wire                          m_axi_wready,
-    output wire [127:0]                  m_axi_wdata,
-    output wire [15:0]                   m_axi_wstrb,
-    output wire                          m_axi_wlast,
-    input  wire                          m_axi_bvalid,
-    output wire                          m_axi_bready,
-    input  wire [1:0]                    m_axi_bresp,
+    output wire                  m_axi_awvalid,
+    input  wire                  m_axi_awready,
+    output wire [ADDR_WIDTH-1:0] m_axi_awaddr,
+    output wire [           7:0] m_axi_awlen,
+    output wire [           2:0] m_axi_awsize,
+    output wire [           1:0] m_axi_awburst,
+    output wire [           3:0] m_axi_awcache,
+    output wire [           2:0] m_axi_awprot,
+    output wire                  m_axi_wvalid,
+    input  wire                  m_axi_wready,
+    output wire [         127:0] m_axi_wdata,
+    output wire [          15:0] m_axi_wstrb,
+    output wire                  m_axi_wlast,
+    input  wire                  m_axi_bvalid,
+    output wire                  m_axi_bready,
+    input  wire [           1:0] m_axi_bresp,
 
     // INTERRUPTS
-    output wire                          irq_frame_done,
-    output wire                          irq_error
+    output wire irq_frame_done,
+    output wire irq_error
 );
 
     `include "stn_defs.vh"
@@ -100,70 +100,70 @@ module stn_top #(
     wire                     ing_sof_missing;
     wire                     ing_valid;
     wire                     band_ready;
-    wire [BEAT_W-1:0]        ing_data;
+    wire [       BEAT_W-1:0] ing_data;
     wire                     ing_ctx;
     wire                     ing_sof;
     wire                     ing_eol;
     wire                     ing_eof;
     wire                     ing_flag;
-    wire [3:0]               ing_err;
+    wire [              3:0] ing_err;
     wire                     ing_err_ctx;
     wire                     ing_cfg_err;
     wire                     ing_in_frame;
 
     // BAND
     wire                     band_fill_ready;
-    wire [CNT_W-1:0]         band_ref_released;
+    wire [        CNT_W-1:0] band_ref_released;
     wire                     band_cp_valid;
-    wire [2*ENTRY_W-1:0]     band_cp_data;
+    wire [    2*ENTRY_W-1:0] band_cp_data;
     wire                     band_cp_eol;
     wire                     band_cp_sof;
     wire                     band_cp_ctx;
     wire                     band_rp_valid;
-    wire [2*ENTRY_W-1:0]     band_rp_data;
+    wire [    2*ENTRY_W-1:0] band_rp_data;
     wire                     band_rp_eol;
     wire                     band_rp_poison;
-    wire [BLOCK_AW:0]        band_vec_raddr;
-    wire [CNT_W-1:0]         band_vec_done;
+    wire [       BLOCK_AW:0] band_vec_raddr;
+    wire [        CNT_W-1:0] band_vec_done;
     wire                     band_win_valid;
-    wire [WIN_W-1:0]         band_win_data;
-    wire [SIDE_W-1:0]        band_win_side;
+    wire [        WIN_W-1:0] band_win_data;
+    wire [       SIDE_W-1:0] band_win_side;
 
     // MOTION SEARCH
-    wire [CNT_W-1:0]         me_cp_done;
-    wire [CNT_W-1:0]         me_rp_done;
-    wire [VEC_ENTRY_W-1:0]   me_vec_rdata;
-    wire [CNT_W-1:0]         me_vec_rows;
+    wire [        CNT_W-1:0] me_cp_done;
+    wire [        CNT_W-1:0] me_rp_done;
+    wire [  VEC_ENTRY_W-1:0] me_vec_rdata;
+    wire [        CNT_W-1:0] me_vec_rows;
     wire                     me_sad_valid;
     wire                     me_sad_ctx;
-    wire [SAD_W-1:0]         me_sad_value;
+    wire [        SAD_W-1:0] me_sad_value;
     wire                     me_poison;
     wire                     me_poison_ctx;
 
     // SPATIAL FILTER
     wire                     snr_valid;
-    wire [BEAT_W-1:0]        snr_data;
-    wire [SIDE_W-1:0]        snr_side;
+    wire [       BEAT_W-1:0] snr_data;
+    wire [       SIDE_W-1:0] snr_side;
 
     // TEMPORAL BLEND
     wire                     tnr_credit;
     wire                     tnr_wr_valid;
-    wire [BEAT_W-1:0]        tnr_wr_data;
+    wire [       BEAT_W-1:0] tnr_wr_data;
     wire                     tnr_wr_ctx;
     wire                     tnr_wr_sof;
     wire                     tnr_wr_eol;
     wire                     tnr_wr_eof;
     wire                     tnr_wr_flag;
     wire                     tnr_fb_valid;
-    wire [2:0]               tnr_fb_count;
+    wire [              2:0] tnr_fb_count;
     wire                     tnr_fb_ctx;
     wire                     tnr_frame_done;
     wire                     tnr_frame_ctx;
 
     // WRITEBACK
-    wire [FREE_W-1:0]        wr_in_free;
-    wire [2*FSEQ_W-1:0]      wr_buf_seq;
-    wire [2*HEIGHT_W-1:0]    wr_buf_rows;
+    wire [       FREE_W-1:0] wr_in_free;
+    wire [     2*FSEQ_W-1:0] wr_buf_seq;
+    wire [   2*HEIGHT_W-1:0] wr_buf_rows;
     wire                     wr_bad_ack;
     wire                     wr_bad_bit;
     wire                     wr_frame_done;
@@ -173,12 +173,12 @@ module stn_top #(
 
     // REFERENCE FETCH
     wire                     rd_fill_valid;
-    wire [ENTRY_W-1:0]       rd_fill_data;
+    wire [      ENTRY_W-1:0] rd_fill_data;
     wire                     rd_fill_eol;
     wire                     rd_fill_poison;
     wire                     rd_bad_req;
     wire                     rd_bad_buf;
-    wire [HEIGHT_W-1:0]      rd_bad_row;
+    wire [     HEIGHT_W-1:0] rd_bad_row;
     wire                     rd_busy;
     wire                     rd_err;
 

@@ -1,29 +1,29 @@
 // Synchronous FIFO with valid/ready on both sides and a fill level.
 module stn_fifo #(
-    parameter DATA_W = 32,
-    parameter DEPTH  = 16,
+    parameter DATA_W  = 32,
+    parameter DEPTH   = 16,
     parameter LEVEL_W = $clog2(DEPTH + 1)
 ) (
     input  wire               clk,
     input  wire               rst_n,
     input  wire               in_valid,
     output wire               in_ready,
-    input  wire [DATA_W-1:0]  in_data,
+    input  wire [ DATA_W-1:0] in_data,
     output wire               out_valid,
     input  wire               out_ready,
-    output wire [DATA_W-1:0]  out_data,
+    output wire [ DATA_W-1:0] out_data,
     output reg  [LEVEL_W-1:0] level
 );
 
     localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
     // STORAGE
-    reg [DATA_W-1:0] mem [0:DEPTH-1];
-    reg [PTR_W-1:0]  wr_ptr;
-    reg [PTR_W-1:0]  rd_ptr;
+    reg [DATA_W-1:0] mem[0:DEPTH-1];
+    reg [PTR_W-1:0] wr_ptr;
+    reg [PTR_W-1:0] rd_ptr;
 
     wire push = in_valid && in_ready;
-    wire pop  = out_valid && out_ready;
+    wire pop = out_valid && out_ready;
 
     assign in_ready  = (level != DEPTH[LEVEL_W-1:0]);
     assign out_valid = (level != {LEVEL_W{1'b0}});

@@ -13,24 +13,23 @@ module stn_ram_sp #(
 );
 
     // MACRO SELECTION
-    localparam BITS       = DATA_W * DEPTH;
-    localparam USE_MACRO  = (BITS > 4096);
-    localparam KIND_64    = 0;                      // fakeram7_64x256
-    localparam KIND_256   = 1;                      // fakeram7_256x256
-    localparam KIND_2048  = 2;                      // fakeram7_2048x39
-    localparam KIND       = (DEPTH <= 64) ? KIND_64 :
-                            ((DATA_W <= 39) && (DEPTH > 256)) ? KIND_2048 : KIND_256;
-    localparam MACRO_D    = (KIND == KIND_64) ? 64 : (KIND == KIND_256) ? 256 : 2048;
-    localparam MACRO_W    = (KIND == KIND_2048) ? 39 : 256;
-    localparam MACRO_AW   = $clog2(MACRO_D);
-    localparam TILE_ROWS  = (DEPTH + MACRO_D - 1) / MACRO_D;
-    localparam TILE_COLS  = (DATA_W + MACRO_W - 1) / MACRO_W;
-    localparam ROW_SEL_W  = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
-    localparam PAD_W      = TILE_COLS * MACRO_W;
+    localparam BITS = DATA_W * DEPTH;
+    localparam USE_MACRO = (BITS > 4096);
+    localparam KIND_64 = 0;  // fakeram7_64x256
+    localparam KIND_256 = 1;  // fakeram7_256x256
+    localparam KIND_2048 = 2;  // fakeram7_2048x39
+    localparam KIND = (DEPTH <= 64) ? KIND_64 : ((DATA_W <= 39) && (DEPTH > 256)) ? KIND_2048 : KIND_256;
+    localparam MACRO_D = (KIND == KIND_64) ? 64 : (KIND == KIND_256) ? 256 : 2048;
+    localparam MACRO_W = (KIND == KIND_2048) ? 39 : 256;
+    localparam MACRO_AW = $clog2(MACRO_D);
+    localparam TILE_ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
+    localparam TILE_COLS = (DATA_W + MACRO_W - 1) / MACRO_W;
+    localparam ROW_SEL_W = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
+    localparam PAD_W = TILE_COLS * MACRO_W;
 
     generate
         if (!USE_MACRO) begin : g_flops
-            reg [DATA_W-1:0] mem [0:DEPTH-1];
+            reg [DATA_W-1:0] mem[0:DEPTH-1];
             reg [DATA_W-1:0] rdata_q;
 
             always @(posedge clk) begin
@@ -45,16 +44,16 @@ module stn_ram_sp #(
 
             assign rdata = rdata_q;
         end else begin : g_macro
-            wire [MACRO_AW-1:0]  tile_addr;
+            wire [ MACRO_AW-1:0] tile_addr;
             wire [ROW_SEL_W-1:0] tile_row;
-            wire [PAD_W-1:0]     wdata_pad = {{(PAD_W - DATA_W){1'b0}}, wdata};
-            wire [PAD_W-1:0]     row_rdata [0:TILE_ROWS-1];
+            wire [    PAD_W-1:0] wdata_pad = {{(PAD_W - DATA_W) {1'b0}}, wdata};
+            wire [    PAD_W-1:0] row_rdata                                      [0:TILE_ROWS-1];
 
             if (TILE_ROWS > 1) begin : g_row_sel
                 assign tile_addr = addr[MACRO_AW-1:0];
                 assign tile_row  = addr[ADDR_W-1:MACRO_AW];
             end else if (ADDR_W < MACRO_AW) begin : g_short_addr
-                assign tile_addr = {{(MACRO_AW - ADDR_W){1'b0}}, addr};
+                assign tile_addr = {{(MACRO_AW - ADDR_W) {1'b0}}, addr};
                 assign tile_row  = {ROW_SEL_W{1'b0}};
             end else begin : g_one_row
                 assign tile_addr = addr[MACRO_AW-1:0];

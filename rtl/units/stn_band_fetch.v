@@ -165,9 +165,7 @@ module stn_band_fetch #(
     genvar tap;
     generate
         for (tap = 0; tap < WIN_ROWS; tap = tap + 1) begin : g_tap
-            assign tap_slot[tap*CUR_RW+:CUR_RW] = row_slot + tap_offset(
-                2 * tap - 4, top_near, bottom_near
-            );
+            assign tap_slot[tap*CUR_RW+:CUR_RW] = row_slot + tap_offset(2 * tap - 4, top_near, bottom_near);
         end
     endgenerate
 

@@ -286,9 +286,7 @@ module stn_band_mc #(
 
     localparam signed [SLOT_SW-1:0] SLOT_SPAN = REF_ROWS[SLOT_SW-1:0];
 
-    wire signed [SLOT_SW-1:0] row_off_ext = {
-        {(SLOT_SW - ROW_OFF_W) {row_off_m2[ROW_OFF_W-1]}}, row_off_m2
-    };
+    wire signed [SLOT_SW-1:0] row_off_ext = {{(SLOT_SW - ROW_OFF_W) {row_off_m2[ROW_OFF_W-1]}}, row_off_m2};
     wire signed [SLOT_SW-1:0] slot_sum = $signed({2'b00, slot_m2}) + row_off_ext;
     // The wrapped slot is in range, so its sign and top bit are dropped.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -296,11 +294,7 @@ module stn_band_mc #(
                                           (slot_sum >= SLOT_SPAN) ? slot_sum - SLOT_SPAN : slot_sum;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    wire signed [REL_W-1:0] cols_max = $signed(
-        {2'b00, cols_m2}
-    ) - $signed(
-        {{(REL_W - 1) {1'b0}}, 1'b1}
-    );
+    wire signed [REL_W-1:0] cols_max = $signed({2'b00, cols_m2}) - $signed({{(REL_W - 1) {1'b0}}, 1'b1});
     wire signed [REL_W-1:0] dx_rel = {{(REL_W - VEC_W) {dx_m2[VEC_W-1]}}, dx_m2};
     reg [BLOCK_PIX*REL_W-1:0] rel_m2;
     reg signed [REL_W-1:0] rel_pix;
@@ -383,8 +377,8 @@ module stn_band_mc #(
     always @* begin
         offs_m3 = {(BLOCK_PIX * OFF_W) {1'b0}};
         for (pix_off = 0; pix_off < BLOCK_PIX; pix_off = pix_off + 1) begin
-            off_pix = $signed({1'b0, block_start}) + $signed(
-                {rel_m3[pix_off*REL_W+REL_W-1], rel_m3[pix_off*REL_W+:REL_W]}) + step_adjust;
+            off_pix = $signed({1'b0, block_start}) +
+                $signed({rel_m3[pix_off*REL_W+REL_W-1], rel_m3[pix_off*REL_W+:REL_W]}) + step_adjust;
             offs_m3[pix_off*OFF_W+:OFF_W] = off_pix[OFF_W-1:0];
         end
     end

@@ -182,10 +182,10 @@ module stn_band_out #(
 
             // window: sliding view of tail, entry and head
             wire [GROUP_W-1:0] head = entry_last ? head_q[tap*GROUP_W+:GROUP_W] : next_row[0+:GROUP_W];
-            wire [LINE_W-1:0] line = {head, held_row, tail_q[tap*GROUP_W+:GROUP_W]};
+            wire [ LINE_W-1:0] line = {head, held_row, tail_q[tap*GROUP_W+:GROUP_W]};
             // The window keeps the low WIN_COLS pixels of the shifted line.
             /* verilator lint_off UNUSEDSIGNAL */
-            wire [LINE_W-1:0] line_shift = line >> (beat * BEAT_W);
+            wire [ LINE_W-1:0] line_shift = line >> (beat * BEAT_W);
             /* verilator lint_on UNUSEDSIGNAL */
 
             assign window[tap*ROW_W+:ROW_W] = line_shift[0+:ROW_W];
@@ -197,9 +197,7 @@ module stn_band_out #(
             end
 
             wire [GROUP_W-1:0] tail_keep = held_row[ENTRY_W-GROUP_W+:GROUP_W];
-            wire [LINE_W-1:0] line_plain = {
-                {GROUP_W{1'b0}}, next_row, win_first ? tail_mirror : tail_keep
-            };
+            wire [LINE_W-1:0] line_plain = {{GROUP_W{1'b0}}, next_row, win_first ? tail_mirror : tail_keep};
 
             // load: columns W..W+3 of a row's last entry take W-2..W-5
             wire [LINE_W-1:0] line_patch[0:GROUPS];

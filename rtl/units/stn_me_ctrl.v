@@ -134,44 +134,44 @@ module stn_me_ctrl #(
     output reg me_row_vpar;
 
     // SEQUENCER STATE
-    reg  [                  2:0] me_state;
-    reg  [            CNT_W-1:0] me_srch_cnt;  // rows whose search has started
+    reg  [             2:0] me_state;
+    reg  [       CNT_W-1:0] me_srch_cnt;  // rows whose search has started
 
     // FRAME CONTEXT
-    wire [                  1:0] cp_attr = me_cp_attr[me_srch_cnt[0]*2+:2];
-    wire                         cp_sof = cp_attr[0];
-    wire                         cp_ctx = cp_attr[1];
+    wire [             1:0] cp_attr = me_cp_attr[me_srch_cnt[0]*2+:2];
+    wire                    cp_sof = cp_attr[0];
+    wire                    cp_ctx = cp_attr[1];
 
     // Only the geometry, the reference decisions and the bias are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [            CFG_W-1:0] cfg = cp_ctx ? regs_cfg[CFG_W+:CFG_W] : regs_cfg[0+:CFG_W];
+    wire [       CFG_W-1:0] cfg = cp_ctx ? regs_cfg[CFG_W+:CFG_W] : regs_cfg[0+:CFG_W];
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Upper bits are zero for every legal width, and H is even.
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [          WIDTH_W-1:0] cfg_width = cfg[CFG_WIDTH_LSB+:WIDTH_W];
-    wire [         HEIGHT_W-1:0] cfg_height = cfg[CFG_HEIGHT_LSB+:HEIGHT_W];
-    wire [            WIDTH_W:0] cfg_blocks = ({1'b0, cfg_width} + BLK_ROUND) >> 3;
-    wire [            WIDTH_W:0] cfg_words = ({1'b0, cfg_width} + WORD_ROUND) >> ENTRY_B;
+    wire [     WIDTH_W-1:0] cfg_width = cfg[CFG_WIDTH_LSB+:WIDTH_W];
+    wire [    HEIGHT_W-1:0] cfg_height = cfg[CFG_HEIGHT_LSB+:HEIGHT_W];
+    wire [       WIDTH_W:0] cfg_blocks = ({1'b0, cfg_width} + BLK_ROUND) >> 3;
+    wire [       WIDTH_W:0] cfg_words = ({1'b0, cfg_width} + WORD_ROUND) >> ENTRY_B;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // FRAME GEOMETRY
-    reg  [            COL_W-1:0] me_fr_half;  // W/2 proxy columns
-    reg  [            COL_W-1:0] me_fr_col_end;  // last stream column of a row
-    reg  [          RING_AW-1:0] me_fr_word_last;
-    reg  [         BLOCK_AW-1:0] me_fr_blk_last;
-    reg  [         BLOCK_AW-1:0] me_fr_blk_prev;
-    reg                          me_fr_part;  // last block column is two proxy columns wide
-    reg  [           PROW_W-1:0] me_fr_row_last;
+    reg  [       COL_W-1:0] me_fr_half;  // W/2 proxy columns
+    reg  [       COL_W-1:0] me_fr_col_end;  // last stream column of a row
+    reg  [     RING_AW-1:0] me_fr_word_last;
+    reg  [    BLOCK_AW-1:0] me_fr_blk_last;
+    reg  [    BLOCK_AW-1:0] me_fr_blk_prev;
+    reg                     me_fr_part;  // last block column is two proxy columns wide
+    reg  [      PROW_W-1:0] me_fr_row_last;
 
     // ROW STATE
-    reg  [           PROW_W-1:0] me_row;
-    reg                          me_row_end;  // last proxy row of the frame
-    reg  [           SLOT_W-1:0] me_rp_used_slot;
-    reg  [            CNT_W-1:0] me_rp_used;
-    reg  [           SLOT_W-1:0] me_rp_pos_slot;
-    reg  [            LANES-1:0] me_lane_on;
-    reg  [     LANES*SLOT_W-1:0] me_lane_slot_q;
+    reg  [      PROW_W-1:0] me_row;
+    reg                     me_row_end;  // last proxy row of the frame
+    reg  [      SLOT_W-1:0] me_rp_used_slot;
+    reg  [       CNT_W-1:0] me_rp_used;
+    reg  [      SLOT_W-1:0] me_rp_pos_slot;
+    reg  [       LANES-1:0] me_lane_on;
+    reg  [LANES*SLOT_W-1:0] me_lane_slot_q;
 
     // The slot select reaches 2^SLOT_W rows; rows past RPROXY_ROWS read as clean.
     localparam SLOTS_POW2 = 1 << SLOT_W;

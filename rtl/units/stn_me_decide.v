@@ -137,8 +137,8 @@ module stn_me_decide #(
         for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
             for (n = 0; n < CAND_N; n = n + 1) begin
                 if (2 * n + 1 < CAND_N) begin
-                    me_tree_q[lvl+1][n*NODE_W+:NODE_W] <= pick(
-                        me_tree_q[lvl][2*n*NODE_W+:NODE_W], me_tree_q[lvl][(2*n+1)*NODE_W+:NODE_W]);
+                    me_tree_q[lvl+1][n*NODE_W+:NODE_W] <=
+                        pick(me_tree_q[lvl][2*n*NODE_W+:NODE_W], me_tree_q[lvl][(2*n+1)*NODE_W+:NODE_W]);
                 end else if (2 * n < CAND_N) begin
                     me_tree_q[lvl+1][n*NODE_W+:NODE_W] <= me_tree_q[lvl][2*n*NODE_W+:NODE_W];
                 end else begin
@@ -186,14 +186,12 @@ module stn_me_decide #(
         end else begin
             me_vecram_wr <= fin_valid;
             if (fin_valid) begin
-                me_vec_wpar <= fin_tag[B_VPAR];
+                me_vec_wpar  <= fin_tag[B_VPAR];
                 me_vec_waddr <= fin_tag[B_BLK+:BLOCK_AW];
-                me_vec_wdata <= {
-                    row_poison, take ? best_node[N_VX+:2*VEC_W] : {(2 * VEC_W) {1'b0}}
-                };
-                me_vec_end <= fin_tag[B_RIGHT0];
+                me_vec_wdata <= {row_poison, take ? best_node[N_VX+:2*VEC_W] : {(2 * VEC_W) {1'b0}}};
+                me_vec_end   <= fin_tag[B_RIGHT0];
                 me_sad_value <= take ? best_node[N_SAD+:SAD_W] : zero_sad;
-                me_sad_ctx <= me_fr_ctx;
+                me_sad_ctx   <= me_fr_ctx;
             end
             me_sad_valid  <= fin_valid && me_fr_ref_valid && !fin_tag[B_POISON];
             me_poison     <= fin_valid && fin_tag[B_RIGHT0] && row_poison;

@@ -178,8 +178,8 @@ module stn_me_sad #(
     // WORD LOAD
     // Each lane takes the word of its reference proxy row. A row stays in one RAM,
     // so the crossbar select is static during a row.
-    reg     [LANES*PWORD_W-1:0] me_lane_word_s2;
-    reg     [      PWORD_W-1:0] me_cur_word_s2;
+    reg [LANES*PWORD_W-1:0] me_lane_word_s2;
+    reg [      PWORD_W-1:0] me_cur_word_s2;
 
     // The slot select reaches 2^SLOT_W words; rows past RPROXY_ROWS read as zero.
     localparam SLOTS_POW2 = 1 << SLOT_W;
@@ -193,12 +193,11 @@ module stn_me_sad #(
         end
     endgenerate
 
-    integer                     d;
+    integer d;
     always @(posedge clk) begin
         if (me_valid_s1 && me_load_s1) begin
             for (d = 0; d < LANES; d = d + 1) begin
-                me_lane_word_s2[d*PWORD_W+:PWORD_W] <=
-                    me_rp_words[me_lane_slot[d*SLOT_W+:SLOT_W]*PWORD_W+:PWORD_W];
+                me_lane_word_s2[d*PWORD_W+:PWORD_W] <= me_rp_words[me_lane_slot[d*SLOT_W+:SLOT_W]*PWORD_W+:PWORD_W];
             end
             me_cur_word_s2 <= me_cp_rdata[me_cur_slot*PWORD_W+:PWORD_W];
         end
@@ -212,8 +211,7 @@ module stn_me_sad #(
         if (me_valid_s2) begin
             for (d = 0; d < LANES; d = d + 1) begin
                 me_taps_s3[d*TAPS*PROXY_W+:TAPS*PROXY_W] <= {
-                    me_taps_s3[d*TAPS*PROXY_W+:(TAPS-1)*PROXY_W],
-                    me_lane_word_s2[d*PWORD_W+me_sel_s2*PROXY_W+:PROXY_W]
+                    me_taps_s3[d*TAPS*PROXY_W+:(TAPS-1)*PROXY_W], me_lane_word_s2[d*PWORD_W+me_sel_s2*PROXY_W+:PROXY_W]
                 };
             end
             me_cur_s3 <= {me_cur_s3[0+:R*PROXY_W], me_cur_word_s2[me_sel_s2*PROXY_W+:PROXY_W]};
@@ -235,8 +233,7 @@ module stn_me_sad #(
 
                 always @(posedge clk) begin
                     if (me_valid_s3) begin
-                        me_ad_s4[(dy*LANES+dx)*PROXY_W+:PROXY_W] <=
-                            me_tag_s3[T_IN] ? diff : {PROXY_W{1'b0}};
+                        me_ad_s4[(dy*LANES+dx)*PROXY_W+:PROXY_W] <= me_tag_s3[T_IN] ? diff : {PROXY_W{1'b0}};
                     end
                 end
             end
@@ -280,6 +277,6 @@ module stn_me_sad #(
     assign me_blk_valid = me_valid_s6 && me_tag_s6[T_LAST] && me_tag_s6[T_RLAST];
     assign me_blk_sad = me_sad_s6;
     assign me_blk_tag = me_tag_s6[TAG_W-1:T_LEFT];
-    assign me_sad_busy  = me_valid_s1 || me_valid_s2 || me_valid_s3 || me_valid_s4 || me_valid_s5 || me_valid_s6;
+    assign me_sad_busy = me_valid_s1 || me_valid_s2 || me_valid_s3 || me_valid_s4 || me_valid_s5 || me_valid_s6;
 
 endmodule

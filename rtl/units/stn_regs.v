@@ -327,10 +327,8 @@ module stn_regs #(
     wire grant_ctx = seq_q[0];
     localparam GEO_BITS = WIDTH_W + HEIGHT_W + 2;
     localparam BASE_BITS = 2 * ADDR_WIDTH;
-    wire [GEO_BITS-1:0] prev_geometry = grant_ctx ?
-        ctx0_q[CFG_WIDTH_LSB+:GEO_BITS] : ctx1_q[CFG_WIDTH_LSB+:GEO_BITS];
-    wire [BASE_BITS-1:0] prev_bases = grant_ctx ?
-        ctx0_q[CFG_BASE0_LSB+:BASE_BITS] : ctx1_q[CFG_BASE0_LSB+:BASE_BITS];
+    wire [GEO_BITS-1:0] prev_geometry = grant_ctx ? ctx0_q[CFG_WIDTH_LSB+:GEO_BITS] : ctx1_q[CFG_WIDTH_LSB+:GEO_BITS];
+    wire [BASE_BITS-1:0] prev_bases = grant_ctx ? ctx0_q[CFG_BASE0_LSB+:BASE_BITS] : ctx1_q[CFG_BASE0_LSB+:BASE_BITS];
 
     // LEGALITY AND RECONFIGURATION
     wire [WIDTH_W-1:0] snap_width = snapshot_q[CFG_WIDTH_LSB+:WIDTH_W];
@@ -352,8 +350,7 @@ module stn_regs #(
     wire flush_ok = stop_settled_q && all_closed && !rd_busy;
     wire drop_fire = (sof_state == SOF_CHECK) && !snap_legal;
     wire flush_fire = (sof_state == SOF_WAIT) && reconfig_q && flush_ok;
-    wire grant_fire = (sof_state == SOF_GRANT) ||
-        ((sof_state == SOF_WAIT) && !reconfig_q && !ctx_busy[grant_ctx]);
+    wire grant_fire = (sof_state == SOF_GRANT) || ((sof_state == SOF_WAIT) && !reconfig_q && !ctx_busy[grant_ctx]);
 
     wire ref_present = !reconfig_q;
     wire ref_valid = ref_present && !dropped_q && snapshot_q[CFG_TEMPORAL_EN] &&
@@ -512,8 +509,7 @@ module stn_regs #(
                         sad_sum_acc[c] <= sad_sum_acc[c] + {{(SSUM_W - SAD_W) {1'b0}}, me_sad_value};
                     end
                     if (ing_err_ctx == c[0]) begin
-                        fst_acc[c][ERR_EARLY_SOF:ERR_SHORT_LINE] <=
-                            fst_acc[c][ERR_EARLY_SOF:ERR_SHORT_LINE] | ing_err;
+                        fst_acc[c][ERR_EARLY_SOF:ERR_SHORT_LINE] <= fst_acc[c][ERR_EARLY_SOF:ERR_SHORT_LINE] | ing_err;
                     end
                     if (me_poison && (me_poison_ctx == c[0])) begin
                         fst_acc[c][FST_REF_POISONED] <= 1'b1;
@@ -667,9 +663,7 @@ module stn_regs #(
                 read_mapped = 1'b0;
                 for (entry = 0; entry < SPATIAL_N; entry = entry + 1) begin
                     if (word == W_SPATIAL + entry[WORD_AW-1:0]) begin
-                        read_value = {
-                            {(32 - SPATIAL_WW) {1'b0}}, spatial_q[entry*SPATIAL_WW+:SPATIAL_WW]
-                        };
+                        read_value  = {{(32 - SPATIAL_WW) {1'b0}}, spatial_q[entry*SPATIAL_WW+:SPATIAL_WW]};
                         read_mapped = 1'b1;
                     end
                 end
@@ -687,9 +681,7 @@ module stn_regs #(
                 end
                 for (entry = 0; entry < MOTION_N; entry = entry + 1) begin
                     if (word == W_MOTION_LUT + entry[WORD_AW-1:0]) begin
-                        read_value = {
-                            {(32 - MOTION_WW) {1'b0}}, motion_q[entry*MOTION_WW+:MOTION_WW]
-                        };
+                        read_value  = {{(32 - MOTION_WW) {1'b0}}, motion_q[entry*MOTION_WW+:MOTION_WW]};
                         read_mapped = 1'b1;
                     end
                 end

@@ -407,10 +407,8 @@ module stn_snr #(
             reg [MSB_W-1:0] msb_s22;
 
             always @(posedge clk) begin
-                part_hi_s22 <= {hi_top_s21, {QUARTER_W{1'b0}}} +
-                    {{(PART_HI_W - CROSS_BOTTOM_W) {1'b0}}, hi_bottom_s21};
-                part_lo_s22 <= {lo_top_s21, {QUARTER_W{1'b0}}} +
-                    {{(PART_LO_W - CROSS_BOTTOM_W) {1'b0}}, lo_bottom_s21};
+                part_hi_s22 <= {hi_top_s21, {QUARTER_W{1'b0}}} + {{(PART_HI_W - CROSS_BOTTOM_W) {1'b0}}, hi_bottom_s21};
+                part_lo_s22 <= {lo_top_s21, {QUARTER_W{1'b0}}} + {{(PART_LO_W - CROSS_BOTTOM_W) {1'b0}}, lo_bottom_s21};
                 msb_s22 <= msb_s21;
             end
 

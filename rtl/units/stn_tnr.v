@@ -129,8 +129,7 @@ module stn_tnr #(
 
     wire [NOISE_N*NOISE_WW-1:0] noise_knots = regs_cfg[ctx_in*CFG_W+CFG_NOISE_LSB+:NOISE_N*NOISE_WW];
     wire [SHIFT_W-1:0] motion_shift = regs_cfg[ctx_index*CFG_W+CFG_SHIFT_LSB+:SHIFT_W];
-    wire [MOTION_N*MOTION_WW-1:0] motion_knots =
-        regs_cfg[ctx_alpha*CFG_W+CFG_MOTION_LSB+:MOTION_N*MOTION_WW];
+    wire [MOTION_N*MOTION_WW-1:0] motion_knots = regs_cfg[ctx_alpha*CFG_W+CFG_MOTION_LSB+:MOTION_N*MOTION_WW];
     wire ref_valid = regs_cfg[ctx_blend*CFG_W+CFG_REF_VALID];
     wire alpha_zero = !ref_valid || ctl_d[BLEND_AT][CTL_FLAG] || ctl_d[BLEND_AT][CTL_POISON];
 
@@ -206,9 +205,7 @@ module stn_tnr #(
         .rst_n(rst_n),
         .in_valid(out_push),
         .in_ready(out_in_ready),
-        .in_data({
-            ctl_out[CTL_CTX], ctl_out[CTL_EOF], ctl_out[CTL_EOL], ctl_out[CTL_SOF], blend_beat
-        }),
+        .in_data({ctl_out[CTL_CTX], ctl_out[CTL_EOF], ctl_out[CTL_EOL], ctl_out[CTL_SOF], blend_beat}),
         .out_valid(m_axis_tvalid),
         .out_ready(m_axis_tready),
         .out_data(head_word),

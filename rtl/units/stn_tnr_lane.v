@@ -53,8 +53,7 @@ module stn_tnr_lane #(
     reg [PIX_W-1:0] diff_d[1:RATIO_AT];
     integer stage;
 
-    wire [PIX_W-1:0] abs_diff = (ref_pix > spatial_pix) ?
-        ref_pix - spatial_pix : spatial_pix - ref_pix;
+    wire [PIX_W-1:0] abs_diff = (ref_pix > spatial_pix) ? ref_pix - spatial_pix : spatial_pix - ref_pix;
 
     always @(posedge clk) begin
         spatial_d[1] <= spatial_pix;
@@ -142,11 +141,7 @@ module stn_tnr_lane #(
 
     // BLEND
     wire [MOTION_WW-1:0] alpha = (alpha_zero || fallback_c) ? {MOTION_WW{1'b0}} : alpha_raw;
-    wire signed [DIFF_W-1:0] step = $signed(
-        {1'b0, ref_d[BLEND_AT]}
-    ) - $signed(
-        {1'b0, spatial_d[BLEND_AT]}
-    );
+    wire signed [DIFF_W-1:0] step = $signed({1'b0, ref_d[BLEND_AT]}) - $signed({1'b0, spatial_d[BLEND_AT]});
     reg signed [PROD_W-1:0] product_q;
     reg fallback_d;
 
@@ -159,9 +154,7 @@ module stn_tnr_lane #(
     // alpha is below 256, so no clamp is needed and the upper bits are dropped.
     wire signed [PROD_W-1:0] rounded = (product_q + ROUND_HALF) >>> 8;
     /* verilator lint_off UNUSEDSIGNAL */
-    wire signed [PROD_W-1:0] blended = $signed(
-        {{(PROD_W - PIX_W) {1'b0}}, spatial_d[BLEND_AT+1]}
-    ) + rounded;
+    wire signed [PROD_W-1:0] blended = $signed({{(PROD_W - PIX_W) {1'b0}}, spatial_d[BLEND_AT+1]}) + rounded;
     /* verilator lint_on UNUSEDSIGNAL */
 
     always @(posedge clk) begin

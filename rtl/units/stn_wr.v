@@ -131,8 +131,7 @@ module stn_wr #(
                 end else begin
                     ctx_seq[ctx*FSEQ_W+:FSEQ_W] <= seq;
                     ctx_stride[ctx*STRIDE_W+:STRIDE_W] <= round[7+:STRIDE_W];
-                    ctx_base[ctx*BA_W+:BA_W]          <= seq[0] ? cfg[CFG_BASE1_LSB+4+:BA_W] :
-                                                                  cfg[CFG_BASE0_LSB+4+:BA_W];
+                    ctx_base[ctx*BA_W+:BA_W] <= seq[0] ? cfg[CFG_BASE1_LSB+4+:BA_W] : cfg[CFG_BASE0_LSB+4+:BA_W];
                     ctx_buf[ctx] <= seq[0];
                 end
             end
