@@ -65,8 +65,28 @@ step are listed in `tools/README.rst`. Python 3 with NumPy runs the model (`dv/r
 | Steady-state variance, flat scene, spatial filter off, a = 0.25 | within 10% of a/(2−a)·σ² | 1.3% off | `make test` (variance_target) |
 | Error against the floating-point model | MAE ≤ 0.5 DN, max ≤ 2 DN | MAE 0.271 DN, max 1.578 DN | `make test` (accuracy_target) |
 | Interior blocks on the true vector, σ = 2% of full scale | ≥ 95% | 100% (900 of 900) | `make test` (motion_target) |
-| 333 MHz at the ASAP7 slow corner | no negative slack | see below | `make synth` |
+| 333 MHz at the ASAP7 slow corner | no negative setup slack | met: worst slack +99 ps with fan-out wire loads before repair, 3 ps to spare by the layout estimate | `make synth` |
+
+`make synth` also reports 361,151 cells (78,142 registers), 57 fakeram macros and 213,654 µm² for the
+default build. The spatial filter is most of it (132 multipliers per pixel, 528 per clock).
+
+`make test` runs 50 tests (35 top-level scenarios and build variants, 15 unit testbench runs) in
+under a minute on 8 cores. `make formal` proves 15 properties by k-induction, and `make mutants`
+shows 22 of the 30 deliberate faults caught by a test and 8 proved equivalent.
 
 ## Known issues
 
-See the list at the end of `doc/verification.rst`.
+- Place and route, equivalence of the routed netlist, the gate-level test and the X-start reset
+  check (the release's `make pnr` step) have not been run; there is no `pnr` target yet.
+- The synthesis layout estimate meets 333 MHz with only 3 ps to spare. The closest paths are the
+  12x18 products of the range index in the spatial filter, whose shift amount fans out to 25 taps.
+- Without any horizontal blanking the motion search adds R + 5 clocks per proxy row, which holds the
+  input back about 0.3% of the time at W = 4096. With the target's 64 clocks of blanking there is no loss.
+- Rows of 256 pixels or fewer, with 300-cycle memory latency, fetch and write back below 4 pixels
+  per clock, because bursts stop at row ends. No target covers that case.
+- The vectors of a block row that contains a flagged input row are searched on its zero-padded data.
+  Rows inside the flag footprint are spatial-only; other rows of that block row blend with those
+  vectors, limited by the motion table's fallback.
+- A SCENE_CUT write in the very cycle of a frame's register snapshot is specified (the write wins)
+  but not tested, because the stimulus files cannot place an access in that cycle.
+- The floating-point model of the accuracy target uses NumPy only; SciPy is not installed here.
