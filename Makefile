@@ -51,6 +51,11 @@ test:
 	$(PYTHON) dv/model/selftest.py
 	$(PYTHON) dv/run_tests.py --list dv/tests/ci.txt
 
+# Line and branch coverage on Verilator, outside CI: the instrumented top level
+# takes over an hour to compile on this machine.
+coverage:
+	$(PYTHON) dv/coverage/run_coverage.py
+
 # Proofs at small sizes
 formal:
 	bash formal/run_formal.sh
