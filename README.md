@@ -54,7 +54,8 @@ The test command is `make ci`, which runs:
 - `make elab`: the synthesis tool's design check (no latch, loop, undriven or multiply driven net);
 - `make mutants`: the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL.
 
-`make synth` synthesizes the default build for ASAP7 at the slow corner. The tools used for each
+`make synth` synthesizes the default build for ASAP7 at the slow corner, and `make coverage` measures
+line and branch coverage of the RTL on Verilator over the CI tests. The tools used for each
 step are listed in `tools/README.rst`. Python 3 with NumPy runs the model (`dv/requirements.txt`).
 
 ## Measured results
@@ -76,6 +77,10 @@ shows 22 of the 30 deliberate faults caught by a test and 8 proved equivalent.
 
 ## Known issues
 
+- Line and branch coverage is not part of CI: the coverage-instrumented top level compiles for over an
+  hour on this machine. The unit testbenches alone reached 99.5% of lines and 99.1% of branches of the
+  files they exercise (stn_me, stn_refrd, stn_snr and the common cells), measured by `make coverage`
+  on an earlier commit; the top-level figure is not measured yet.
 - Place and route, equivalence of the routed netlist, the gate-level test and the X-start reset
   check (the release's `make pnr` step) have not been run; there is no `pnr` target yet.
 - The synthesis layout estimate meets 333 MHz with only 3 ps to spare. The closest paths are the
