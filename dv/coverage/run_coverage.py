@@ -70,18 +70,21 @@ def read_points(path):
     """Counts per point, summed over instances, builds and tests"""
     points = collections.Counter()
     lines = {}
+    covers = collections.Counter()
     with open(path, encoding="utf-8", errors="replace") as handle:
         for text in handle:
             match = re.match(r"C '(.*)' (\d+)$", text.strip())
             if not match:
                 continue
             fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+            if fields.get("t") == "user":
+                covers["%s:%s %s" % (fields["f"], fields["l"], fields.get("o", ""))] += int(match.group(2))
             if not fields.get("f", "").startswith("rtl/"):
                 continue
             key = (fields["f"], int(fields["l"]), int(fields.get("n", 0)), fields["t"], fields.get("o", ""))
             points[key] += int(match.group(2))
             lines[key] = span(fields.get("S", ""))
-    return points, lines
+    return points, lines, covers
 
 
 def span(text):
@@ -92,25 +95,32 @@ def span(text):
     return numbers
 
 
-def read_exclusions(path):
-    """Lines of the form rtl/<file>:<line>[-<line>] <reason>"""
+def read_exclusions(path, tree):
+    """The quoted text places an entry, so it follows edits that move lines. The matching
+    line nearest the given one wins, and an entry whose text is gone is stale (count -1)."""
     exclusions = []
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
-            text = text.split("#", 1)[0].strip()
-            if not text:
+            if not text.strip() or text.startswith("#"):
                 continue
-            match = re.match(r"(\S+):(\d+)(?:-(\d+))?\s+\S", text)
+            match = re.match(r'(\S+):(\d+)(?:-(\d+))?\s+"([^"]+)"\s+\S', text)
             if not match:
-                raise SystemExit("%s:%d: an exclusion needs file:line and a reason" % (path, number))
-            first = int(match.group(2))
-            exclusions.append([match.group(1), first, int(match.group(3) or first), 0])
+                raise SystemExit('%s:%d: an exclusion needs file:line, "text" and a reason' % (path, number))
+            name, first = match.group(1), int(match.group(2))
+            last = int(match.group(3) or first)
+            with open(os.path.join(tree, name)) as source:
+                found = [n for n, line in enumerate(source, 1) if line.strip() == match.group(4).strip()]
+            if not found:
+                exclusions.append([name, first, last, -1])
+                continue
+            line = min(found, key=lambda n: abs(n - first))
+            exclusions.append([name, line, line + last - first, 0])
     return exclusions
 
 
 def excluded(exclusions, name, line):
     for entry in exclusions:
-        if entry[0] == name and entry[1] <= line <= entry[2]:
+        if entry[3] >= 0 and entry[0] == name and entry[1] <= line <= entry[2]:
             entry[3] += 1
             return True
     return False
@@ -144,7 +154,7 @@ def summarize(points, lines, exclusions):
 
 
 # REPORT
-def write_summary(files, exclusions, results, label):
+def write_summary(files, covers, exclusions, results, label):
     rows = []
     totals = [0, 0, 0, 0]
     for name in sorted(files):
@@ -160,8 +170,9 @@ def write_summary(files, exclusions, results, label):
     for name, (lh, lt, bh, bt) in rows + [("total", totals)]:
         out.append(form % (name, "%d/%d" % (lh, lt), "%.1f%%" % percent(lh, lt),
                            "%d/%d" % (bh, bt), "%.1f%%" % percent(bh, bt)))
-    out += ["", "Exclusions applied (points or lines)"]
-    out += ["  %s:%d-%d  %d" % tuple(entry) for entry in exclusions] or ["  none"]
+    out += ["", "Exclusions applied (file:lines, points and lines removed, stale when its text is gone)"]
+    out += ["  %s:%d-%d  %s" % (name, first, last, count if count >= 0 else "stale")
+            for name, first, last, count in exclusions] or ["  none"]
     out += ["", "Branches never taken (file:line:column kind)"]
     for name in sorted(files):
         for (line, column, comment), hit in sorted(files[name]["branches"].items()):
@@ -172,6 +183,8 @@ def write_summary(files, exclusions, results, label):
         missed = [n for n, hit in files[name]["lines"].items() if not hit]
         if missed:
             out.append("  %s: %s" % (name, ranges(missed)))
+    out += ["", "Cover properties never hit (not counted in the totals)"]
+    out += ["  " + name for name, count in sorted(covers.items()) if not count] or ["  none"]
     out += ["", "Failed test runs"]
     out += ["  " + name for name, passed in sorted(results.items()) if not passed] or ["  none"]
     os.makedirs(OUT, exist_ok=True)
@@ -215,14 +228,16 @@ def main():
         shutil.rmtree(os.path.join(OUT, "annotated"), ignore_errors=True)
         subprocess.run(["verilator_coverage", "--annotate", os.path.join(OUT, "annotated"),
                         "--annotate-min", "1", merged], cwd=tree, stdout=subprocess.DEVNULL, check=True)
-        points, lines = read_points(merged)
+        points, lines, covers = read_points(merged)
     else:
-        points, lines = {}, {}
-    exclusions = read_exclusions(os.path.join(HERE, "exclusions.txt"))
-    lh, lt, bh, bt = write_summary(summarize(points, lines, exclusions), exclusions, results, label)
+        points, lines, covers = {}, {}, {}
+    exclusions = read_exclusions(os.path.join(HERE, "exclusions.txt"), tree)
+    files = summarize(points, lines, exclusions)
+    lh, lt, bh, bt = write_summary(files, covers, exclusions, results, label)
 
     checks = list(results.values()) + [lt > 0 and percent(lh, lt) >= LIMIT,
-                                       bt > 0 and percent(bh, bt) >= LIMIT]
+                                       bt > 0 and percent(bh, bt) >= LIMIT,
+                                       all(entry[3] >= 0 for entry in exclusions)]
     print("line coverage %.1f%% (%d/%d), branch coverage %.1f%% (%d/%d)"
           % (percent(lh, lt), lh, lt, percent(bh, bt), bh, bt))
     print("summary in %s" % os.path.relpath(os.path.join(OUT, "summary.txt")))
