@@ -564,3 +564,87 @@ Readings of the specification
   flush cycle, and the band bench leaves four to eight cycles between the last
   fill and the flush, so no transfer meets the flush.
 - ``tnr_credit`` must be high in the cycle a window beat is issued.
+
+Coverage
+--------
+
+Line and branch coverage of the RTL is measured with Verilator over the CI
+test list. ``dv/coverage/run_coverage.py`` runs every test of
+``dv/tests/ci.txt`` through the test runner with the recipe
+``dv/coverage/verilator_cov.json`` (``--coverage-line --coverage-user``),
+gives each run its own coverage file, merges the files of the passing runs
+with ``verilator_coverage`` and writes ``build/coverage/summary.txt`` and an
+annotated copy of the sources. Builds go to ``build/cov/``.
+
+- Only files under ``rtl/`` are counted.
+- A line is covered when a block containing it ran.
+- A branch is one outcome of an ``if``, a ``case`` item or a ``?:`` operator.
+- Points are summed over instances, builds and tests, so a module counts once
+  whatever its number of instances.
+- A failed run adds nothing.
+
+The run fails when a test fails, when either total is below 90 % or when an
+exclusion is stale. Cover properties of the checkers that were never hit are
+listed in the summary but not counted.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one per line as
+``file:line`` or ``file:first-last``, the text of the first line in quotes
+and the reason. The quoted text places the entry, so it follows edits that
+move lines. An entry whose text is gone is reported stale and must be
+updated. We exclude only points that no legal build or stimulus can reach,
+such as unused state encodings and the one-pixel-per-clock arm of a
+``PIXELS_PER_CLOCK`` select.
+
+Line coverage makes Verilator report MULTIDRIVEN on a function of the band
+fetch and UNOPTFLAT on a generate loop of the window builder, which the plain
+build does not report. The coverage recipe waives both, because lint runs on
+the plain build. It also compiles the model without optimization, because
+the instrumented top level took from twenty minutes to over an hour per build
+at ``-Os`` on a loaded machine, while the whole run takes about five minutes
+at ``-O0``.
+
+``--commit REV`` measures a commit exported to ``build/cov/src`` instead of
+the working tree, and ``--report-only`` redoes the merge and the summary.
+
+Results at commit 0986d89, with 48 of 50 runs passing (``build_reads2`` and
+``build_reads16`` do not compile under Verilator because of width warnings in
+the FIFO and read-burst checkers):
+
+=========== ===== ================== ================
+Unit        Files Lines              Branches
+=========== ===== ================== ================
+common      7     189/189 (100 %)    154/154 (100 %)
+stn_band    6     611/611 (100 %)    261/261 (100 %)
+stn_ingress 1     194/201 (96.5 %)   78/83 (94.0 %)
+stn_me      5     287/287 (100 %)    88/88 (100 %)
+stn_refrd   3     123/123 (100 %)    61/61 (100 %)
+stn_regs    1     274/278 (98.6 %)   121/127 (95.3 %)
+stn_snr     3     63/63 (100 %)      21/21 (100 %)
+stn_tnr     2     51/51 (100 %)      12/12 (100 %)
+stn_wr      3     149/149 (100 %)    75/76 (98.7 %)
+total       31    1941/1952 (99.4 %) 871/883 (98.6 %)
+=========== ===== ================== ================
+
+The points never reached are all in the ingress, the register file and the
+write master:
+
+- Ingress: the granted first beat of a frame waiting for ``out_free``, a
+  first beat that also carries ``tlast``, a ``tuser`` arriving while a long
+  line of an open frame is discarded, input gaps during such a discard, and a
+  discard after the last row ending on ``tlast``.
+- Register file: writes and reads of REF_BASE0_HI and REF_BASE1_HI, and the
+  write-one-to-clear of ERR_STATUS and IRQ_STATUS.
+- Write master: AW held while ``m_axi_awready`` is low. The cover properties
+  ``c_aw_stalled``, ``c_w_with_aw`` and ``c_irq_error`` are not hit either.
+
+The scenarios that would close these gaps are listed below.
+
+- A frame whose first row is one beat long, and a frame granted while the
+  output is backpressured.
+- A long line whose discard is ended by ``tuser``, with input gaps during
+  the discard, and a long last row ended by ``tlast``.
+- Writes of all ones and reads of both REF_BASE*_HI registers at
+  ``ADDR_WIDTH`` 32 and in a top-level ``ADDR_WIDTH`` 40 build.
+- An error with IRQ_ENABLE set, followed by ``clear_status`` and a check that
+  ERR_STATUS, IRQ_STATUS and the interrupt output fall.
+- ``aw_stall_pct`` above zero, so AW stalls and W beats meet their own AW.
