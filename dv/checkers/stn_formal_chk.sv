@@ -45,7 +45,7 @@ module stn_formal_fifo_chk #(
     // Assertions sample the reset synchronously through disable iff, which is intended.
     /* verilator lint_off SYNCASYNCNET */
 
-    localparam [LEVEL_W-1:0] FULL = DEPTH;
+    localparam [LEVEL_W-1:0] FULL = DEPTH[LEVEL_W-1:0];
 
     wire push = in_valid && in_ready;
     wire pop = out_valid && out_ready;
@@ -249,7 +249,7 @@ module stn_formal_ar_chk #(
     wire [BA_W:0] ar_stop = ar_first + {{(BA_W - 8) {1'b0}}, m_axi_arlen} + {{BA_W{1'b0}}, 1'b1};
 
     a_reads_max :
-    assert property (@(posedge clk) disable iff (!rst_n) (in_flight <= MAX_READS) && (reads_open <= MAX_READS))
+    assert property (@(posedge clk) disable iff (!rst_n) (int'(in_flight) <= MAX_READS) && (int'(reads_open) <= MAX_READS))
     else $error("%0d read bursts outstanding, MAX_READS is %0d", in_flight, MAX_READS);
 
     a_reads_count :
