@@ -1,6 +1,13 @@
+IRQ_ENABLE = 0x034
+
+
 def build(s):
     width, height = 64, 32
+    # The write address channel stalls too, and both interrupts are enabled, so
+    # the error and frame-done outputs follow their status bits.
+    s.plusargs.update({"aw_stall_pct": 30})
     s.program(width, height)
+    s.write(IRQ_ENABLE, 0x3)
     # Frame 1 writes buffer 1 once and frame 2 writes buffer 0 for the
     # second time; writes are never speculative.
     s.inject_write(s.beat_address(1, 20, 0), 1)
@@ -9,3 +16,6 @@ def build(s):
         s.frame(image)
         s.drain()
         s.check_results()
+    # Write one to clear leaves every status bit and both interrupts low.
+    s.clear_status()
+    s.check_results()
