@@ -22,7 +22,7 @@ P_range3    := SEARCH_RANGE=3
 all: lint test elab
 
 # The README's test command: everything CI runs
-ci: lint test elab formal mutants
+ci: lint test elab coverage formal mutants
 
 lint: lint-verilator lint-slang
 
@@ -51,8 +51,7 @@ test:
 	$(PYTHON) dv/model/selftest.py
 	$(PYTHON) dv/run_tests.py --list dv/tests/ci.txt
 
-# Line and branch coverage on Verilator, outside CI: the instrumented top level
-# takes over an hour to compile on this machine.
+# Line and branch coverage of the RTL on Verilator over the CI tests
 coverage:
 	$(PYTHON) dv/coverage/run_coverage.py
 

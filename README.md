@@ -52,10 +52,11 @@ The test command is `make ci`, which runs:
 - `make test`: the reference model's self-test, then every top-level scenario, build variant and
   unit testbench of `dv/tests/ci.txt`, bit-exact against the reference model;
 - `make elab`: the synthesis tool's design check (no latch, loop, undriven or multiply driven net);
+- `make coverage`: line and branch coverage of the RTL on Verilator over the same tests, at least 90%;
+- `make formal`: the SymbiYosys proofs of `formal/`;
 - `make mutants`: the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL.
 
-`make synth` synthesizes the default build for ASAP7 at the slow corner, and `make coverage` measures
-line and branch coverage of the RTL on Verilator over the CI tests. The tools used for each
+`make synth` synthesizes the default build for ASAP7 at the slow corner. The tools used for each
 step are listed in `tools/README.rst`. Python 3 with NumPy runs the model (`dv/requirements.txt`).
 
 ## Measured results
@@ -72,15 +73,12 @@ step are listed in `tools/README.rst`. Python 3 with NumPy runs the model (`dv/r
 default build. The spatial filter is most of it (132 multipliers per pixel, 528 per clock).
 
 `make test` runs 50 tests (35 top-level scenarios and build variants, 15 unit testbench runs) in
-under a minute on 8 cores. `make formal` proves 15 properties by k-induction, and `make mutants`
+under a minute on 8 cores. `make coverage` measures 99.4% of lines and 98.6% of branches of the RTL
+over the same tests, with six exclusions, each with its reason in `dv/coverage/exclusions.txt`. `make formal` proves 15 properties by k-induction, and `make mutants`
 shows 22 of the 30 deliberate faults caught by a test and 8 proved equivalent.
 
 ## Known issues
 
-- Line and branch coverage is not part of CI: the coverage-instrumented top level compiles for over an
-  hour on this machine. The unit testbenches alone reached 99.5% of lines and 99.1% of branches of the
-  files they exercise (stn_me, stn_refrd, stn_snr and the common cells), measured by `make coverage`
-  on an earlier commit; the top-level figure is not measured yet.
 - Place and route, equivalence of the routed netlist, the gate-level test and the X-start reset
   check (the release's `make pnr` step) have not been run; there is no `pnr` target yet.
 - The synthesis layout estimate meets 333 MHz with only 3 ps to spare. The closest paths are the
