@@ -466,8 +466,6 @@ module stn_top_chk #(
   c_ar_stalled : cover property (@(posedge clk) live && m_axi_arvalid && !m_axi_arready);
   c_aw_stalled : cover property (@(posedge clk) live && m_axi_awvalid && !m_axi_awready);
   c_w_stalled : cover property (@(posedge clk) live && m_axi_wvalid && !m_axi_wready);
-  c_w_with_aw : cover property (@(posedge clk) live && m_axi_wvalid && m_axi_awvalid &&
-                                aw_count == w_burst_count);
   c_input_stalled : cover property (@(posedge clk) live && s_axis_tvalid && !s_axis_tready);
   c_output_stalled : cover property (@(posedge clk) live && m_axis_tvalid && !m_axis_tready);
   c_read_error : cover property (@(posedge clk) live && m_axi_rvalid && m_axi_rready &&

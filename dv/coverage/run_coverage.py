@@ -183,7 +183,7 @@ def write_summary(files, covers, exclusions, results, label):
         missed = [n for n, hit in files[name]["lines"].items() if not hit]
         if missed:
             out.append("  %s: %s" % (name, ranges(missed)))
-    out += ["", "Cover properties never hit (not counted in the totals)"]
+    out += ["", "Cover properties never hit (each one fails the run)"]
     out += ["  " + name for name, count in sorted(covers.items()) if not count] or ["  none"]
     out += ["", "Failed test runs"]
     out += ["  " + name for name, passed in sorted(results.items()) if not passed] or ["  none"]
@@ -237,7 +237,8 @@ def main():
 
     checks = list(results.values()) + [lt > 0 and percent(lh, lt) >= LIMIT,
                                        bt > 0 and percent(bh, bt) >= LIMIT,
-                                       all(entry[3] >= 0 for entry in exclusions)]
+                                       all(entry[3] >= 0 for entry in exclusions),
+                                       bool(covers) and all(covers.values())]
     print("line coverage %.1f%% (%d/%d), branch coverage %.1f%% (%d/%d)"
           % (percent(lh, lt), lh, lt, percent(bh, bt), bh, bt))
     print("summary in %s" % os.path.relpath(os.path.join(OUT, "summary.txt")))
