@@ -583,9 +583,8 @@ annotated copy of the sources. Builds go to ``build/cov/``.
   whatever its number of instances.
 - A failed run adds nothing.
 
-The run fails when a test fails, when either total is below 90 % or when an
-exclusion is stale. Cover properties of the checkers that were never hit are
-listed in the summary but not counted.
+The run fails when a test fails, when either total is below 90 %, when an
+exclusion is stale or when a cover property of the checkers was never hit.
 
 Exclusions are kept in ``dv/coverage/exclusions.txt``, one per line as
 ``file:line`` or ``file:first-last``, the text of the first line in quotes
@@ -606,9 +605,8 @@ at ``-O0``.
 ``--commit REV`` measures a commit exported to ``build/cov/src`` instead of
 the working tree, and ``--report-only`` redoes the merge and the summary.
 
-Results at commit 0986d89, with 48 of 50 runs passing (``build_reads2`` and
-``build_reads16`` do not compile under Verilator because of width warnings in
-the FIFO and read-burst checkers):
+Results of ``make coverage`` on the final tree, with all 50 runs passing and
+every cover property hit:
 
 =========== ===== ================== ================
 Unit        Files Lines              Branches
@@ -618,33 +616,23 @@ stn_band    6     611/611 (100 %)    261/261 (100 %)
 stn_ingress 1     194/201 (96.5 %)   78/83 (94.0 %)
 stn_me      5     287/287 (100 %)    88/88 (100 %)
 stn_refrd   3     123/123 (100 %)    61/61 (100 %)
-stn_regs    1     274/278 (98.6 %)   121/127 (95.3 %)
+stn_regs    1     274/278 (98.6 %)   123/127 (96.9 %)
 stn_snr     3     63/63 (100 %)      21/21 (100 %)
 stn_tnr     2     51/51 (100 %)      12/12 (100 %)
-stn_wr      3     149/149 (100 %)    75/76 (98.7 %)
-total       31    1941/1952 (99.4 %) 871/883 (98.6 %)
+stn_wr      3     149/149 (100 %)    76/76 (100 %)
+total       31    1941/1952 (99.4 %) 874/883 (99.0 %)
 =========== ===== ================== ================
 
-The points never reached are all in the ingress, the register file and the
-write master:
+The points never reached are in the ingress and the register file:
 
 - Ingress: the granted first beat of a frame waiting for ``out_free``, a
   first beat that also carries ``tlast``, a ``tuser`` arriving while a long
   line of an open frame is discarded, input gaps during such a discard, and a
   discard after the last row ending on ``tlast``.
-- Register file: writes and reads of REF_BASE0_HI and REF_BASE1_HI, and the
-  write-one-to-clear of ERR_STATUS and IRQ_STATUS.
-- Write master: AW held while ``m_axi_awready`` is low. The cover properties
-  ``c_aw_stalled``, ``c_w_with_aw`` and ``c_irq_error`` are not hit either.
+- Register file: writes and reads of REF_BASE0_HI and REF_BASE1_HI.
 
-The scenarios that would close these gaps are listed below.
-
-- A frame whose first row is one beat long, and a frame granted while the
-  output is backpressured.
-- A long line whose discard is ended by ``tuser``, with input gaps during
-  the discard, and a long last row ended by ``tlast``.
-- Writes of all ones and reads of both REF_BASE*_HI registers at
-  ``ADDR_WIDTH`` 32 and in a top-level ``ADDR_WIDTH`` 40 build.
-- An error with IRQ_ENABLE set, followed by ``clear_status`` and a check that
-  ERR_STATUS, IRQ_STATUS and the interrupt output fall.
-- ``aw_stall_pct`` above zero, so AW stalls and W beats meet their own AW.
+The scenarios that would close these gaps are a frame whose first row is one
+beat long, a frame granted while the output is backpressured, a long line
+whose discard is ended by ``tuser`` with input gaps during the discard, a long
+last row ended by ``tlast``, and accesses of both REF_BASE*_HI registers at
+``ADDR_WIDTH`` 32 and in a top-level ``ADDR_WIDTH`` 40 build.

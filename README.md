@@ -52,7 +52,8 @@ The test command is `make ci`, which runs:
 - `make test`: the reference model's self-test, then every top-level scenario, build variant and
   unit testbench of `dv/tests/ci.txt`, bit-exact against the reference model;
 - `make elab`: the synthesis tool's design check (no latch, loop, undriven or multiply driven net);
-- `make coverage`: line and branch coverage of the RTL on Verilator over the same tests, at least 90%;
+- `make coverage`: line and branch coverage of the RTL on Verilator over the same tests, at least 90%,
+  and every cover property of the checkers hit;
 - `make formal`: the SymbiYosys proofs of `formal/`;
 - `make mutants`: the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL.
 
@@ -73,7 +74,7 @@ step are listed in `tools/README.rst`. Python 3 with NumPy runs the model (`dv/r
 default build. The spatial filter is most of it (132 multipliers per pixel, 528 per clock).
 
 `make test` runs 50 tests (35 top-level scenarios and build variants, 15 unit testbench runs) in
-under a minute on 8 cores. `make coverage` measures 99.4% of lines and 98.6% of branches of the RTL
+under a minute on 8 cores. `make coverage` measures 99.4% of lines and 99.0% of branches of the RTL
 over the same tests, with six exclusions, each with its reason in `dv/coverage/exclusions.txt`. `make formal` proves 15 properties by k-induction, and `make mutants`
 shows 22 of the 30 deliberate faults caught by a test and 8 proved equivalent.
 
