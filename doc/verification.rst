@@ -420,7 +420,8 @@ read error, poisoned block rows, REF_POISONED          read_error_mid_frame
 write error, bad rows of the next frame                write_error, bad_rows_per_row
 short line, flag footprint rows r − 4 to r + 4         short_line, flagged_row_footprint,
                                                        bad_rows_per_row
-long line, discard up to ``tlast`` or ``tuser``        long_line, long_line_last_row
+long line, discard up to ``tlast`` or ``tuser``        long_line, long_line_last_row,
+                                                       long_line_discards
 missing start of frame                                 missing_sof, reset_mid_frame_source_running
 early start of frame                                   early_sof
 illegal geometry dropped, CONFIG_ERR                   illegal_geometry_twice, build_width256
