@@ -606,7 +606,7 @@ at ``-O0``.
 ``--commit REV`` measures a commit exported to ``build/cov/src`` instead of
 the working tree, and ``--report-only`` redoes the merge and the summary.
 
-Results of ``make coverage`` on the final tree, with all 50 runs passing and
+Results of ``make coverage`` on the final tree, with all 51 runs passing and
 every cover property hit:
 
 =========== ===== ================== ================
@@ -614,26 +614,19 @@ Unit        Files Lines              Branches
 =========== ===== ================== ================
 common      7     189/189 (100 %)    154/154 (100 %)
 stn_band    6     611/611 (100 %)    261/261 (100 %)
-stn_ingress 1     194/201 (96.5 %)   78/83 (94.0 %)
+stn_ingress 1     201/201 (100 %)    81/83 (97.6 %)
 stn_me      5     287/287 (100 %)    88/88 (100 %)
 stn_refrd   3     123/123 (100 %)    61/61 (100 %)
 stn_regs    1     274/278 (98.6 %)   123/127 (96.9 %)
 stn_snr     3     63/63 (100 %)      21/21 (100 %)
 stn_tnr     2     51/51 (100 %)      12/12 (100 %)
 stn_wr      3     149/149 (100 %)    76/76 (100 %)
-total       31    1941/1952 (99.4 %) 874/883 (99.0 %)
+total       31    1948/1952 (99.8 %) 877/883 (99.3 %)
 =========== ===== ================== ================
 
-The points never reached are in the ingress and the register file:
-
-- Ingress: the granted first beat of a frame waiting for ``out_free``, a
-  first beat that also carries ``tlast``, a ``tuser`` arriving while a long
-  line of an open frame is discarded, input gaps during such a discard, and a
-  discard after the last row ending on ``tlast``.
-- Register file: writes and reads of REF_BASE0_HI and REF_BASE1_HI.
-
-The scenarios that would close these gaps are a frame whose first row is one
-beat long, a frame granted while the output is backpressured, a long line
-whose discard is ended by ``tuser`` with input gaps during the discard, a long
-last row ended by ``tlast``, and accesses of both REF_BASE*_HI registers at
-``ADDR_WIDTH`` 32 and in a top-level ``ADDR_WIDTH`` 40 build.
+The points never reached are two ingress branches (the granted first beat of
+a frame waiting for ``out_free``, and a cycle without a beat while a long line
+is discarded) and the REF_BASE0_HI and REF_BASE1_HI registers at
+``ADDR_WIDTH`` 32. A frame granted while the output is backpressured, a
+discard with the source idle for a cycle, and accesses of both HI registers
+in a top-level ``ADDR_WIDTH`` 40 build would close them.

@@ -73,8 +73,8 @@ step are listed in `tools/README.rst`. Python 3 with NumPy runs the model (`dv/r
 `make synth` also reports 361,151 cells (78,142 registers), 57 fakeram macros and 213,654 µm² for the
 default build. The spatial filter is most of it (132 multipliers per pixel, 528 per clock).
 
-`make test` runs 50 tests (35 top-level scenarios and build variants, 15 unit testbench runs) in
-under a minute on 8 cores. `make coverage` measures 99.4% of lines and 99.0% of branches of the RTL
+`make test` runs 51 tests (36 top-level scenarios and build variants, 15 unit testbench runs) in
+under a minute on 8 cores. `make coverage` measures 99.8% of lines and 99.3% of branches of the RTL
 over the same tests, with six exclusions, each with its reason in `dv/coverage/exclusions.txt`. `make formal` proves 15 properties by k-induction, and `make mutants`
 shows 22 of the 30 deliberate faults caught by a test and 8 proved equivalent.
 
