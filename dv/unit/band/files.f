@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit
 rtl/common/stn_fifo.v
 rtl/common/stn_ram_sp.v
 dv/macros/fakeram7_64x256.v

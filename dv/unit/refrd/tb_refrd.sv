@@ -112,19 +112,7 @@ module tb_refrd #(
     localparam RS_BAD = 5;
     logic [63:0] rng[6];
 
-    function automatic int unsigned rnd(int stream);
-        logic [63:0] s;
-        s = rng[stream];
-        s = s ^ (s >> 12);
-        s = s ^ (s << 25);
-        s = s ^ (s >> 27);
-        rng[stream] = s;
-        return 32'((s * 64'h2545F4914F6CDD1D) >> 32);
-    endfunction
-
-    function automatic int pick(int stream, int lo, int hi);
-        return lo + int'(rnd(stream) % (hi - lo + 1));
-    endfunction
+    `include "stn_unit_rand.svh"
 
     // FRAME PLAN
     int nf;
