@@ -17,7 +17,8 @@ and every rounding, so the bit-exact model needs nothing else.
     AXI AR/R -> stn_refrd -> stn_band (reference ring) --pairs--> stn_me
     APB <-> stn_regs (registers, frame contexts, interrupts, statistics) -> every unit
 
-Sizes come from ``rtl/include/stn_defs.vh``, which every unit includes. R is
+Sizes come from ``rtl/include/stn_defs.vh``, which every unit includes, and
+fixed formats from ``rtl/include/stn_consts.vh``, which it pulls in. R is
 SEARCH_RANGE and E = 4P is the number of pixels in one ring entry.
 
 Frame contexts

@@ -23,6 +23,7 @@ reach3: read_slang -I . --top stn_refrd_ar -G MAX_WIDTH=256 -G MAX_READS=3 stn_r
 prep -top stn_refrd_ar
 
 [files]
+../rtl/include/stn_consts.vh
 ../rtl/include/stn_defs.vh
 ../rtl/units/stn_refrd_ar.v
 stn_refrd_ar_props.sv

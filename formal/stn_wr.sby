@@ -18,6 +18,7 @@ cutpoint -blackbox
 prep -top stn_wr_props
 
 [files]
+../rtl/include/stn_consts.vh
 ../rtl/include/stn_defs.vh
 ../rtl/units/stn_wr.v
 ../rtl/common/stn_fifo.v

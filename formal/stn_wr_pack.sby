@@ -19,6 +19,7 @@ reach: read_slang -I . --top stn_wr_pack_props -G PIXELS_PER_CLOCK=4 -G MAX_WIDT
 prep -top stn_wr_pack_props
 
 [files]
+../rtl/include/stn_consts.vh
 ../rtl/include/stn_defs.vh
 ../rtl/units/stn_wr_pack.v
 stn_wr_pack_props.sv

@@ -294,9 +294,10 @@ def include_params(addr_width=32):
     """Localparams of the shared include, for the default build"""
     values = {"PIXELS_PER_CLOCK": 4, "MAX_WIDTH": 4096, "MAX_HEIGHT": 4096,
               "SEARCH_RANGE": 2, "MAX_READS": 8, "ADDR_WIDTH": addr_width}
-    path = os.path.join(HERE, "..", "..", "rtl", "include", "stn_defs.vh")
-    with open(path) as handle:
-        text = handle.read()
+    text = ""
+    for name in ("stn_consts.vh", "stn_defs.vh"):
+        with open(os.path.join(HERE, "..", "..", "rtl", "include", name)) as handle:
+            text += handle.read()
     for name, expr in re.findall(r"localparam\s+(\w+)\s*=\s*([^;]+);", text):
         expr = re.sub(r"(\d+)'[hH]([0-9A-Fa-f_]+)", lambda g: str(int(g.group(2).replace("_", ""), 16)), expr)
         expr = re.sub(r"(\d+)'[bB]([01_]+)", lambda g: str(int(g.group(2).replace("_", ""), 2)), expr)

@@ -32,6 +32,7 @@ read_slang -I . --top stn_me_search_twin stn_me_ctrl.v stn_me_sad.v stn_me_sad_m
 prep -top stn_me_search_twin
 
 [files]
+$PWD/rtl/include/stn_consts.vh
 $PWD/rtl/include/stn_defs.vh
 $PWD/rtl/units/stn_me_ctrl.v
 $PWD/rtl/units/stn_me_sad.v

@@ -31,6 +31,7 @@ read_slang -I . --top stn_regs_twin stn_regs.v stn_regs_mutant.v stn_regs_twin.s
 prep -top stn_regs_twin
 
 [files]
+$PWD/rtl/include/stn_consts.vh
 $PWD/rtl/include/stn_defs.vh
 $PWD/rtl/units/stn_regs.v
 $PWD/$work/stn_regs_mutant.v
