@@ -1,51 +1,55 @@
 import numpy as np
+from scipy import ndimage
 
 import stn_model as m
 
+KNOTS = np.arange(17.0)
 
-def interp(table, position):
-    """Linear interpolation of a knot table at a real position, knot k at k"""
-    table = np.asarray(table, dtype=np.float64)
-    last = len(table) - 1
-    position = np.clip(position, 0.0, last)
-    k = np.minimum(np.floor(position).astype(np.int64), last - 1)
-    f = position - k
-    return table[k] + (table[k + 1] - table[k]) * f
+# Same-color taps of the 5x5 filter in its 9x9 footprint, tap 12 at the center.
+# SciPy's "mirror" mode reflects about the edge pixel without repeating it, which is
+# the edge rule of the filter ("reflect" would repeat the edge pixel).
+FOOTPRINT = np.zeros((9, 9), dtype=bool)
+FOOTPRINT[::2, ::2] = True
+CENTER = 12
+EDGE = "mirror"
 
 
 def sigma(level, noise):
-    return np.maximum(interp(noise, np.asarray(level, dtype=np.float64) / 256.0) / 16.0, 1.0)
+    """Noise sigma in DN, NOISE knots in 8.4 DN every 256 levels"""
+    noise = np.asarray(noise, dtype=np.float64) / 16.0
+    return np.maximum(np.interp(level, 256.0 * KNOTS, noise), 1.0)
 
 
 def range_weight(u, range_lut):
-    position = 4.0 * u
-    return np.where(position >= 16.0, float(range_lut[16]), interp(range_lut, position))
+    """Range weight at a difference of u sigma, RANGE knots every quarter sigma"""
+    return np.interp(4.0 * u, KNOTS, range_lut)
+
+
+def bilateral(taps, spatial_w, range_lut, noise):
+    center = taps[CENTER]
+    difference = taps - center
+    w = spatial_w * range_weight(np.abs(difference) / sigma(center, noise), range_lut)
+    total = w.sum()
+    if total <= 0.0:
+        return center
+    return center + np.dot(w, difference) / total
 
 
 def spatial_filter(image, cfg):
     image = np.asarray(image, dtype=np.float64)
     if not cfg["spatial_en"]:
         return image.copy()
-    height, width = image.shape
-    padded = np.pad(image, 4, mode="reflect")
-    s = sigma(image, cfg["noise"])
-    sw = np.zeros_like(image)
-    st = np.zeros_like(image)
-    for i in range(-2, 3):
-        for j in range(-2, 3):
-            t = padded[4 + 2 * i:4 + 2 * i + height, 4 + 2 * j:4 + 2 * j + width]
-            w = cfg["spatial_w"][5 * (i + 2) + (j + 2)] * range_weight(np.abs(t - image) / s, cfg["range"])
-            sw += w
-            st += w * t
-    safe = np.where(sw > 0, sw, 1.0)
-    return np.where(sw > 0, st / safe, image)
+    tables = tuple(np.asarray(cfg[name], dtype=np.float64) for name in ("spatial_w", "range", "noise"))
+    return ndimage.generic_filter(image, bilateral, footprint=FOOTPRINT, mode=EDGE,
+                                  extra_arguments=tables)
 
 
 def alpha(s, ref, cfg):
+    """Reference weight, zero past the last MOTION_LUT point (fallback)"""
     u = np.abs(ref - s) / sigma(s, cfg["noise"])
     position = 4.0 * u / (1 << cfg["motion_shift"])
-    table = list(cfg["motion"]) + [0]
-    return np.where(position >= 16.0, 0.0, interp(table, position) / 256.0)
+    table = np.append(np.asarray(cfg["motion"], dtype=np.float64), 0.0)
+    return np.interp(position, KNOTS, table, right=0.0) / 256.0
 
 
 def filter_frame(image, cfg, reference=None, dy=None, dx=None, out_flags=None, poisoned=None):
