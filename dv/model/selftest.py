@@ -337,6 +337,25 @@ def test_float():
     check("float flat", np.unique(stn_float.spatial_filter(np.full((8, 16), 700), cfg)), [700.0])
 
 
+def test_float_footprint():
+    from scipy import ndimage
+    rng = np.random.default_rng(13)
+    image = rng.integers(0, 4096, (8, 12))
+    height, width = image.shape
+    corner = np.arange(4)
+
+    # taps against my(v) = -v at the top-left corner and the bit-exact padding everywhere
+    padded = np.pad(image, 4, mode="reflect")
+    for index in range(25):
+        i, j = index // 5 - 2, index % 5 - 2
+        tap = ndimage.generic_filter(image, lambda values, k=index: values[k],
+                                     footprint=stn_float.FOOTPRINT, mode=stn_float.EDGE)
+        mirrored = image[np.abs(corner[:, None] + 2 * i), np.abs(corner[None, :] + 2 * j)]
+        check("footprint tap %d" % index, tap[:4, :4], mirrored)
+        check("footprint tap %d as bit-exact" % index, tap,
+              padded[4 + 2 * i:4 + 2 * i + height, 4 + 2 * j:4 + 2 * j + width])
+
+
 def test_unit_window():
     import unit_vectors
     rng = np.random.default_rng(12)
@@ -353,7 +372,8 @@ def test_unit_window():
 
 def main():
     for test in (test_reciprocal, test_tables, test_spatial, test_blend, test_search, test_rows,
-                 test_ingress, test_registers, test_include, test_float, test_unit_window):
+                 test_ingress, test_registers, test_include, test_float, test_float_footprint,
+                 test_unit_window):
         test()
     print("%d passed, %d failed" % (RESULTS["passed"], RESULTS["failed"]))
     sys.exit(1 if RESULTS["failed"] else 0)
