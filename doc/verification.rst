@@ -17,7 +17,7 @@ arrays, with the arithmetic of the design specification bit for bit.
 File                           Contents
 ============================== ==============================================================
 dv/model/stn_model.py          bit-exact arithmetic, frame pipeline and the ports-level model
-dv/model/stn_float.py          floating-point filters for the accuracy target
+dv/model/stn_float.py          floating-point filters for the accuracy target (NumPy, SciPy)
 dv/model/scenario.py           scenario builder, register profiles and test scenes
 dv/model/gen_case.py           turns a scenario into a case folder
 dv/model/targets.py            target measurements on testbench dumps
@@ -62,7 +62,37 @@ table, RATIO, SIGMA and its clamp, the interpolated tables, flat windows,
 rounding of the weighted mean and of the blend, raster tie order, exclusion
 and bias, flag footprints, poisoned block rows, packing, every ingress error
 and the register behaviour. It also parses the shared include file and
-compares the context layout and register map with the model's own.
+compares the context layout and register map with the model's own, and it
+checks the mirrored taps of the floating-point model's footprint.
+
+Floating-point model
+~~~~~~~~~~~~~~~~~~~~
+
+The accuracy target compares the output with a second model of the spatial
+filter and the blend, written in float64 from the design specification. It
+uses none of the fixed-point steps (reciprocal ROM, ratio index, rounding
+shifts), so the target measures what that arithmetic costs.
+
+================================== ==============================================================
+Step                               Library
+================================== ==============================================================
+sigma from the noise profile       ``numpy.interp`` over the 17 NOISE knots, clamped at 1.0 DN
+range weight                       ``numpy.interp`` over RANGE, the last knot held beyond 4 sigma
+9x9 same-color footprint           ``scipy.ndimage.generic_filter``, mode ``mirror``
+weighted mean of the 25 taps       NumPy, per pixel inside the footprint kernel
+reference weight                   ``numpy.interp`` over MOTION_LUT and a 17th point of 0
+motion compensation                the bit-exact model's vectors and pixel lookup
+================================== ==============================================================
+
+SciPy's ``mirror`` mode reflects about the edge pixel without repeating it,
+which is the edge rule my(v) of the spatial filter. Its ``reflect`` mode
+repeats the edge pixel and must not be used. The self-test compares all 25
+taps with my(v) at the top-left corner and with the bit-exact model's padding
+over an 8 x 12 frame, and it fails when the mode is set to ``reflect``.
+
+The weighted mean is taken as c + Σw(t − c) / Σw, so a flat window returns c
+exactly. The footprint kernel runs in Python once per pixel, which takes about
+0.4 s for a 128 x 64 frame.
 
 Deterministic error injection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -155,7 +185,7 @@ accuracy          MAE 0.271 DN, max 1.578 DN                            0.5, 2
 motion            900 of 900 interior blocks on the true vector         95 %
 ================= ===================================================== ======
 
-The self-test reports 153 passed, 0 failed.
+The self-test reports 203 passed, 0 failed.
 
 Top-level testbench
 -------------------
