@@ -12,6 +12,7 @@ rtl/units/stn_band_fetch.v
 rtl/units/stn_band_mc.v
 rtl/units/stn_band_out.v
 rtl/units/stn_band_ref.v
+rtl/units/stn_band_rows.v
 rtl/units/stn_ingress.v
 rtl/units/stn_me.v
 rtl/units/stn_me_ctrl.v

@@ -15,12 +15,18 @@ Structure
 Module             Contents
 ================== ==========================================================================
 ``stn_band``       frame queue (four frames, context and ring count of row 0), wiring
-``stn_band_cur``   entry assembly, the 16 current row RAMs, current pairs, row flags
-``stn_band_ref``   reference fill, the 16 + 4R reference row RAMs, reference pairs, row poison
+``stn_band_cur``   entry assembly and write stage of the current ring, row flags
+``stn_band_ref``   reference fill and write stage of the reference ring, row poison
+``stn_band_rows``  row RAMs of one ring and its pair read, one instance in each ring
 ``stn_band_fetch`` window walker: reads the tap rows of each output row, entry by entry
 ``stn_band_mc``    MC walker: vector read, reference entry reads, eight MC pixels per block
 ``stn_band_out``   window builder: sliding window, output beat, row releases
 ================== ==========================================================================
+
+The band and every module under it take PIXELS_PER_CLOCK, MAX_WIDTH,
+SEARCH_RANGE and ADDR_WIDTH, the parameters that the derived sizes of the
+include file need. ``stn_band_rows`` takes only its ring size, entry width,
+depth and the width of the side bits that travel with a pair.
 
 We split the output side into two walkers and a follower. The window walker
 and the MC walker each step through the frames of the frame queue on their
@@ -37,7 +43,9 @@ Four ingress beats make one entry, and a short last entry is padded with
 zeros. The entry is written one clock after its last beat is accepted. When
 the row is odd within its frame, the same entry of row s − 1 is read from its
 RAM in that clock, and the pair leaves one clock later with the even row in
-the low half. H is even, so row parity is the parity of the ring count on both
+the low half. Both rings do this in ``stn_band_rows``, which also gives the
+walker's read (window or MC) the RAM in every clock without a write or pair
+read. H is even, so row parity is the parity of the ring count on both
 sides. The reference side counts from zero after ``regs_flush``.
 
 ``band_ready`` and ``band_fill_ready`` change only before the first beat of a

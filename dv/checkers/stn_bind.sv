@@ -37,9 +37,7 @@ bind stn_me stn_me_chk #(
 bind stn_band stn_band_chk #(
     .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
     .MAX_WIDTH       (MAX_WIDTH),
-    .MAX_HEIGHT      (MAX_HEIGHT),
     .SEARCH_RANGE    (SEARCH_RANGE),
-    .MAX_READS       (MAX_READS),
     .ADDR_WIDTH      (ADDR_WIDTH)
 ) u_band_chk (.*);
 

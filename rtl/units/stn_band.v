@@ -2,9 +2,7 @@
 module stn_band #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
     clk,
@@ -46,10 +44,7 @@ module stn_band #(
     tnr_credit
 );
 
-    // Shared sizes, most of them unused here.
-    /* verilator lint_off UNUSEDPARAM */
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     localparam FQ_DEPTH = 4;  // frames between ingress and window
     localparam FQ_PW = 2;
@@ -166,9 +161,7 @@ module stn_band #(
     stn_band_cur #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_cur (
         .clk              (clk),
@@ -210,9 +203,7 @@ module stn_band #(
     stn_band_ref #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_ref (
         .clk              (clk),
@@ -261,9 +252,7 @@ module stn_band #(
     stn_band_fetch #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_fetch (
         .clk            (clk),
@@ -303,9 +292,7 @@ module stn_band #(
     stn_band_mc #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_mc (
         .clk           (clk),
@@ -331,9 +318,7 @@ module stn_band #(
     stn_band_out #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_out (
         .clk              (clk),

@@ -2,13 +2,8 @@
 module stn_band_cur #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    // Common unit parameters, not all of them used in this block.
-    /* verilator lint_off UNUSEDPARAM */
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,
@@ -45,10 +40,7 @@ module stn_band_cur #(
     cur_pair_req
 );
 
-    // Shared sizes, most of them unused here.
-    /* verilator lint_off UNUSEDPARAM */
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     localparam [1:0] LAST_BEAT = 2'd3;  // four beats per entry
     localparam [CNT_W-1:0] RING_ROWS = CUR_ROWS[CNT_W-1:0];
@@ -231,8 +223,6 @@ module stn_band_cur #(
         end
     end
 
-    wire [CUR_RW-1:0] pair_slot_s1 = wr_slot_s1 - 1'b1;
-
     // ROW COMPLETION AND FLAGS
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -244,66 +234,29 @@ module stn_band_cur #(
         end
     end
 
-    // ROW RAMS
-    genvar row;
-    generate
-        for (row = 0; row < CUR_ROWS; row = row + 1) begin : g_row
-            assign cur_wr_req[row]   = wr_valid_s1 && (wr_slot_s1 == row);
-            assign cur_pair_req[row] = wr_valid_s1 && wr_odd_s1 && (pair_slot_s1 == row);
-
-            wire ram_en = cur_wr_req[row] || cur_pair_req[row] || cur_win_req[row];
-            wire [RING_AW-1:0] ram_addr = (cur_wr_req[row] || cur_pair_req[row]) ? wr_addr_s1 : cur_win_addr;
-
-            stn_ram_sp #(
-                .DATA_W(ENTRY_W),
-                .DEPTH (RING_DEPTH)
-            ) u_ram (
-                .clk  (clk),
-                .en   (ram_en),
-                .we   (cur_wr_req[row]),
-                .addr (ram_addr),
-                .wdata(wr_data_s1),
-                .rdata(cur_rdata[row*ENTRY_W+:ENTRY_W])
-            );
-        end
-    endgenerate
-
-    // PAIR OUTPUT
-    reg               cp_valid_s2;
-    reg               cp_eol_s2;
-    reg               cp_sof_s2;
-    reg               cp_ctx_s2;
-    reg [ CUR_RW-1:0] cp_slot_s2;
-    reg [ENTRY_W-1:0] cp_odd_s2;
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            cp_valid_s2 <= 1'b0;
-            cp_eol_s2   <= 1'b0;
-            cp_sof_s2   <= 1'b0;
-            cp_ctx_s2   <= 1'b0;
-            cp_slot_s2  <= {CUR_RW{1'b0}};
-        end else begin
-            cp_valid_s2 <= wr_valid_s1 && wr_odd_s1;
-            if (wr_valid_s1 && wr_odd_s1) begin
-                cp_eol_s2  <= wr_eol_s1;
-                cp_sof_s2  <= wr_sof_s1;
-                cp_ctx_s2  <= wr_ctx_s1;
-                cp_slot_s2 <= pair_slot_s1;
-            end
-        end
-    end
-
-    always @(posedge clk) begin
-        if (wr_valid_s1 && wr_odd_s1) begin
-            cp_odd_s2 <= wr_data_s1;
-        end
-    end
-
-    assign band_cp_valid = cp_valid_s2;
-    assign band_cp_data  = {cp_odd_s2, cur_rdata[cp_slot_s2*ENTRY_W+:ENTRY_W]};
-    assign band_cp_eol   = cp_eol_s2;
-    assign band_cp_sof   = cp_sof_s2;
-    assign band_cp_ctx   = cp_ctx_s2;
+    // ROW RAMS AND PAIRS
+    stn_band_rows #(
+        .ROWS  (CUR_ROWS),
+        .DATA_W(ENTRY_W),
+        .DEPTH (RING_DEPTH),
+        .TAG_W (3)
+    ) u_rows (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .wr_valid  (wr_valid_s1),
+        .wr_odd    (wr_odd_s1),
+        .wr_slot   (wr_slot_s1),
+        .wr_addr   (wr_addr_s1),
+        .wr_data   (wr_data_s1),
+        .wr_tag    ({wr_eol_s1, wr_sof_s1, wr_ctx_s1}),
+        .walk_req  (cur_win_req),
+        .walk_addr (cur_win_addr),
+        .rdata     (cur_rdata),
+        .wr_req    (cur_wr_req),
+        .pair_req  (cur_pair_req),
+        .pair_valid(band_cp_valid),
+        .pair_data (band_cp_data),
+        .pair_tag  ({band_cp_eol, band_cp_sof, band_cp_ctx})
+    );
 
 endmodule

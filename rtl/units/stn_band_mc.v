@@ -2,13 +2,8 @@
 module stn_band_mc #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    // Common unit parameters, not all of them used in this block.
-    /* verilator lint_off UNUSEDPARAM */
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,
@@ -29,10 +24,7 @@ module stn_band_mc #(
     mc_in_flight
 );
 
-    // Shared sizes, most of them unused here.
-    /* verilator lint_off UNUSEDPARAM */
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     localparam FQ_DEPTH = 4;
     localparam FQ_PW = 2;

@@ -2,13 +2,8 @@
 module stn_band_out #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    // Common unit parameters, not all of them used in this block.
-    /* verilator lint_off UNUSEDPARAM */
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,
@@ -44,10 +39,7 @@ module stn_band_out #(
     frame_done
 );
 
-    // Shared sizes, most of them unused here.
-    /* verilator lint_off UNUSEDPARAM */
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     localparam GROUP_W = 4 * PIX_W;
     localparam GROUPS = ENTRY_PIX / 4;

@@ -2,13 +2,8 @@
 module stn_band_ref #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    // Common unit parameters, not all of them used in this block.
-    /* verilator lint_off UNUSEDPARAM */
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,
@@ -36,10 +31,7 @@ module stn_band_ref #(
     ref_pair_req
 );
 
-    // Shared sizes, most of them unused here.
-    /* verilator lint_off UNUSEDPARAM */
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     // PORTS
     input wire clk;
@@ -176,8 +168,6 @@ module stn_band_ref #(
         end
     end
 
-    wire [REF_RW-1:0] pair_slot_s1 = (wr_slot_s1 == {REF_RW{1'b0}}) ? LAST_SLOT : wr_slot_s1 - 1'b1;
-
     // ROW COMPLETION AND POISON
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -191,73 +181,32 @@ module stn_band_ref #(
         end
     end
 
-    // ROW RAMS
-    genvar row;
-    generate
-        for (row = 0; row < REF_ROWS; row = row + 1) begin : g_row
-            assign ref_wr_req[row]   = wr_valid_s1 && (wr_slot_s1 == row);
-            assign ref_pair_req[row] = wr_valid_s1 && wr_odd_s1 && (pair_slot_s1 == row);
+    // ROW RAMS AND PAIRS
+    // Either row bad, known with the last entry
+    wire pair_poison = wr_eol_s1 && (wr_poison_s1 || |(row_poison & ref_pair_req));
 
-            wire ram_en = ref_wr_req[row] || ref_pair_req[row] || ref_mc_req[row];
-            wire [RING_AW-1:0] ram_addr = (ref_wr_req[row] || ref_pair_req[row]) ? wr_addr_s1 : ref_mc_addr;
-
-            stn_ram_sp #(
-                .DATA_W(ENTRY_W),
-                .DEPTH (RING_DEPTH)
-            ) u_ram (
-                .clk  (clk),
-                .en   (ram_en),
-                .we   (ref_wr_req[row]),
-                .addr (ram_addr),
-                .wdata(wr_data_s1),
-                .rdata(ref_rdata[row*ENTRY_W+:ENTRY_W])
-            );
-        end
-    endgenerate
-
-    // PAIR OUTPUT
-    reg               rp_valid_s2;
-    reg               rp_eol_s2;
-    reg               rp_poison_s2;
-    reg [ REF_RW-1:0] rp_slot_s2;
-    reg [ENTRY_W-1:0] rp_odd_s2;
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            rp_valid_s2  <= 1'b0;
-            rp_eol_s2    <= 1'b0;
-            rp_poison_s2 <= 1'b0;
-            rp_slot_s2   <= {REF_RW{1'b0}};
-        end else begin
-            rp_valid_s2 <= wr_valid_s1 && wr_odd_s1;
-            if (wr_valid_s1 && wr_odd_s1) begin
-                rp_eol_s2    <= wr_eol_s1;
-                rp_poison_s2 <= wr_eol_s1 && (wr_poison_s1 || |(row_poison & ref_pair_req));
-                rp_slot_s2   <= pair_slot_s1;
-            end
-        end
-    end
-
-    always @(posedge clk) begin
-        if (wr_valid_s1 && wr_odd_s1) begin
-            rp_odd_s2 <= wr_data_s1;
-        end
-    end
-
-    assign band_rp_valid = rp_valid_s2;
-    // The slot count is not a power of two, so the row is picked by a one-hot select.
-    reg     [ENTRY_W-1:0] rp_even_s2;
-    integer               slot;
-
-    always @* begin
-        rp_even_s2 = {ENTRY_W{1'b0}};
-        for (slot = 0; slot < REF_ROWS; slot = slot + 1) begin
-            rp_even_s2 = rp_even_s2 | ({ENTRY_W{rp_slot_s2 == slot[REF_RW-1:0]}} & ref_rdata[slot*ENTRY_W+:ENTRY_W]);
-        end
-    end
-
-    assign band_rp_data   = {rp_odd_s2, rp_even_s2};
-    assign band_rp_eol    = rp_eol_s2;
-    assign band_rp_poison = rp_poison_s2;
+    stn_band_rows #(
+        .ROWS  (REF_ROWS),
+        .DATA_W(ENTRY_W),
+        .DEPTH (RING_DEPTH),
+        .TAG_W (2)
+    ) u_rows (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .wr_valid  (wr_valid_s1),
+        .wr_odd    (wr_odd_s1),
+        .wr_slot   (wr_slot_s1),
+        .wr_addr   (wr_addr_s1),
+        .wr_data   (wr_data_s1),
+        .wr_tag    ({wr_eol_s1, pair_poison}),
+        .walk_req  (ref_mc_req),
+        .walk_addr (ref_mc_addr),
+        .rdata     (ref_rdata),
+        .wr_req    (ref_wr_req),
+        .pair_req  (ref_pair_req),
+        .pair_valid(band_rp_valid),
+        .pair_data (band_rp_data),
+        .pair_tag  ({band_rp_eol, band_rp_poison})
+    );
 
 endmodule

@@ -1,14 +1,9 @@
 // stn_band_cur fed as the ingress feeds it: the first beat after reset starts a frame.
 module stn_band_cur_first_sof #(
-    // Only the unit takes the sizes.
-    /* verilator lint_off UNUSEDPARAM */
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,
@@ -45,9 +40,7 @@ module stn_band_cur_first_sof #(
     cur_pair_req
 );
 
-    /* verilator lint_off UNUSEDPARAM */
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     input wire clk;
     input wire rst_n;
@@ -98,9 +91,7 @@ module stn_band_cur_first_sof #(
     stn_band_cur #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_cur (
         .clk              (clk),

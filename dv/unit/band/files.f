@@ -7,6 +7,7 @@ dv/macros/fakeram7_256x256.v
 dv/macros/fakeram7_2048x39.v
 rtl/units/stn_band_cur.v
 rtl/units/stn_band_ref.v
+rtl/units/stn_band_rows.v
 rtl/units/stn_band_fetch.v
 rtl/units/stn_band_mc.v
 rtl/units/stn_band_out.v
