@@ -23,6 +23,7 @@ rtl/units/stn_refrd.v
 rtl/units/stn_refrd_ar.v
 rtl/units/stn_refrd_unpack.v
 rtl/units/stn_regs.v
+rtl/units/stn_regs_lut.v
 rtl/units/stn_snr.v
 rtl/units/stn_snr_delay.v
 rtl/units/stn_snr_tree.v

@@ -187,7 +187,6 @@ module stn_top #(
         .MAX_WIDTH       (MAX_WIDTH),
         .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_regs (
         .clk             (clk),

@@ -12,6 +12,7 @@ Module               Contents
 ==================== ===========================================================
 ``stn_regs``         APB slave, shadowed registers, snapshot, frame-start grant,
                      contexts, per-frame accumulators, mean divider, interrupts
+``stn_regs_lut``     one lookup table with its word writes and read decode
 ``stn_ingress``      skid buffer, frame-start request, framing state machine,
                      output register to the band
 ``stn_tnr``          control pipeline, context selection, output FIFO, writeback
@@ -34,6 +35,13 @@ in the ``CFG_*`` layout. The snapshot is a copy of that image. Each context is
 a full ``CFG_W`` register that is loaded only at its own grant and never
 cleared, so the previous legal frame's geometry and base addresses are always
 found in the other context.
+
+The four lookup tables (spatial, noise, range and motion) are one
+``stn_regs_lut`` each, built by a loop over the tables' entry count, entry
+width and first word. They sit back to back in the context image, in that
+order. ``stn_regs`` takes every build parameter but MAX_READS. MAX_HEIGHT sets
+the statistics widths and the height check, and the other four are those that
+the derived sizes of the include file need.
 
 Start of frame
 ~~~~~~~~~~~~~~

@@ -1,12 +1,9 @@
 // Register file, frame contexts, frame-start arbitration, statistics and interrupts.
 module stn_regs #(
-    // Every unit takes the full parameter set and the shared include, used or not.
-    /* verilator lint_off UNUSEDPARAM */
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
     parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
     clk,
@@ -56,7 +53,6 @@ module stn_regs #(
 );
 
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     // STATISTICS WIDTHS
     localparam FB_W = $clog2(MAX_WIDTH * MAX_HEIGHT + 1);
@@ -67,6 +63,8 @@ module stn_regs #(
     localparam WORD_AW = APB_AW - 2;
     localparam FST_W = FST_BLENDED + 1;
     localparam FB_CNT_W = 3;
+    localparam LUTS = 4;
+    localparam LUT_W = CFG_W - CFG_SPATIAL_LSB;  // the four tables, back to back
 
     // REGISTER WORD ADDRESSES
     localparam [WORD_AW-1:0] W_ID = REG_ID[APB_AW-1:2];
@@ -189,10 +187,7 @@ module stn_regs #(
     reg [BIAS_W-1:0] bias_q;
     reg [ADDR_WIDTH-5:0] base0_q;  // address bits [ADDR_WIDTH-1:4]
     reg [ADDR_WIDTH-5:0] base1_q;
-    reg [SPATIAL_N*SPATIAL_WW-1:0] spatial_q;
-    reg [NOISE_N*NOISE_WW-1:0] noise_q;
-    reg [RANGE_N*RANGE_WW-1:0] range_q;
-    reg [MOTION_N*MOTION_WW-1:0] motion_q;
+    wire [LUT_W-1:0] lut_q;
 
     wire [63:0] base0_view = {{(64 - ADDR_WIDTH) {1'b0}}, base0_q, 4'b0000};
     wire [63:0] base1_view = {{(64 - ADDR_WIDTH) {1'b0}}, base1_q, 4'b0000};
@@ -219,24 +214,19 @@ module stn_regs #(
     // A CTRL write in the snapshot cycle wins over the self-clear so that a
     // SCENE_CUT written then applies to the following frame.
     wire ctrl_write_en = write_en && (word == W_CTRL);
-    integer entry;
 
     wire scene_cut_clear = snapshot_take && snapshot_scene_cut && !(ctrl_write_en && pstrb[0]);
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            ctrl_q    <= CTRL_RESET;
-            width_q   <= {WIDTH_W{1'b0}};
-            height_q  <= {HEIGHT_W{1'b0}};
-            phase_q   <= 2'd0;
-            shift_q   <= {SHIFT_W{1'b0}};
-            bias_q    <= {BIAS_W{1'b0}};
-            base0_q   <= {(ADDR_WIDTH - 4) {1'b0}};
-            base1_q   <= {(ADDR_WIDTH - 4) {1'b0}};
-            spatial_q <= {(SPATIAL_N * SPATIAL_WW) {1'b0}};
-            noise_q   <= {(NOISE_N * NOISE_WW) {1'b0}};
-            range_q   <= {(RANGE_N * RANGE_WW) {1'b0}};
-            motion_q  <= {(MOTION_N * MOTION_WW) {1'b0}};
+            ctrl_q   <= CTRL_RESET;
+            width_q  <= {WIDTH_W{1'b0}};
+            height_q <= {HEIGHT_W{1'b0}};
+            phase_q  <= 2'd0;
+            shift_q  <= {SHIFT_W{1'b0}};
+            bias_q   <= {BIAS_W{1'b0}};
+            base0_q  <= {(ADDR_WIDTH - 4) {1'b0}};
+            base1_q  <= {(ADDR_WIDTH - 4) {1'b0}};
         end else begin
             if (scene_cut_clear) begin
                 ctrl_q[CTRL_SCENE_CUT] <= 1'b0;
@@ -257,37 +247,42 @@ module stn_regs #(
                     W_BASE1_HI: base1_q <= base1_hi_write[ADDR_WIDTH-1:4];
                     default: ;
                 endcase
-                for (entry = 0; entry < SPATIAL_N; entry = entry + 1) begin
-                    if (word == W_SPATIAL + entry[WORD_AW-1:0]) begin
-                        spatial_q[entry*SPATIAL_WW+:SPATIAL_WW] <=
-                            (spatial_q[entry*SPATIAL_WW+:SPATIAL_WW] & ~strobe_mask[SPATIAL_WW-1:0]) |
-                            (pwdata[SPATIAL_WW-1:0] & strobe_mask[SPATIAL_WW-1:0]);
-                    end
-                end
-                for (entry = 0; entry < NOISE_N; entry = entry + 1) begin
-                    if (word == W_NOISE + entry[WORD_AW-1:0]) begin
-                        noise_q[entry*NOISE_WW+:NOISE_WW] <=
-                            (noise_q[entry*NOISE_WW+:NOISE_WW] & ~strobe_mask[NOISE_WW-1:0]) |
-                            (pwdata[NOISE_WW-1:0] & strobe_mask[NOISE_WW-1:0]);
-                    end
-                end
-                for (entry = 0; entry < RANGE_N; entry = entry + 1) begin
-                    if (word == W_RANGE + entry[WORD_AW-1:0]) begin
-                        range_q[entry*RANGE_WW+:RANGE_WW] <=
-                            (range_q[entry*RANGE_WW+:RANGE_WW] & ~strobe_mask[RANGE_WW-1:0]) |
-                            (pwdata[RANGE_WW-1:0] & strobe_mask[RANGE_WW-1:0]);
-                    end
-                end
-                for (entry = 0; entry < MOTION_N; entry = entry + 1) begin
-                    if (word == W_MOTION_LUT + entry[WORD_AW-1:0]) begin
-                        motion_q[entry*MOTION_WW+:MOTION_WW] <=
-                            (motion_q[entry*MOTION_WW+:MOTION_WW] & ~strobe_mask[MOTION_WW-1:0]) |
-                            (pwdata[MOTION_WW-1:0] & strobe_mask[MOTION_WW-1:0]);
-                    end
-                end
             end
         end
     end
+
+    // LOOKUP TABLES
+    wire [LUTS-1:0] lut_hit;
+    wire [32*LUTS-1:0] lut_rdata;
+
+    genvar lut;
+    generate
+        for (lut = 0; lut < LUTS; lut = lut + 1) begin : g_lut
+            // Table in context layout order
+            localparam ENTRIES = (lut == 0) ? SPATIAL_N : (lut == 1) ? NOISE_N : (lut == 2) ? RANGE_N : MOTION_N;
+            localparam WIDTH = (lut == 0) ? SPATIAL_WW : (lut == 1) ? NOISE_WW : (lut == 2) ? RANGE_WW : MOTION_WW;
+            localparam [WORD_AW-1:0] FIRST =
+                (lut == 0) ? W_SPATIAL : (lut == 1) ? W_NOISE : (lut == 2) ? W_RANGE : W_MOTION_LUT;
+            localparam OFFSET = ((lut == 0) ? CFG_SPATIAL_LSB : (lut == 1) ? CFG_NOISE_LSB :
+                (lut == 2) ? CFG_RANGE_LSB : CFG_MOTION_LSB) - CFG_SPATIAL_LSB;
+
+            stn_regs_lut #(
+                .ENTRIES(ENTRIES),
+                .WIDTH  (WIDTH),
+                .FIRST  (FIRST)
+            ) u_lut (
+                .clk      (clk),
+                .rst_n    (rst_n),
+                .write_en (write_en),
+                .word     (word),
+                .wdata    (pwdata[WIDTH-1:0]),
+                .wmask    (strobe_mask[WIDTH-1:0]),
+                .values   (lut_q[OFFSET+:ENTRIES*WIDTH]),
+                .read_hit (lut_hit[lut]),
+                .read_data(lut_rdata[32*lut+:32])
+            );
+        end
+    endgenerate
 
     // SHADOW CONTEXT IMAGE
     reg [CFG_W-1:0] shadow_cfg;
@@ -305,10 +300,7 @@ module stn_regs #(
         shadow_cfg[CFG_BIAS_LSB+:BIAS_W] = bias_q;
         shadow_cfg[CFG_BASE0_LSB+:ADDR_WIDTH] = {base0_q, 4'b0000};
         shadow_cfg[CFG_BASE1_LSB+:ADDR_WIDTH] = {base1_q, 4'b0000};
-        shadow_cfg[CFG_SPATIAL_LSB+:SPATIAL_N*SPATIAL_WW] = spatial_q;
-        shadow_cfg[CFG_NOISE_LSB+:NOISE_N*NOISE_WW] = noise_q;
-        shadow_cfg[CFG_RANGE_LSB+:RANGE_N*RANGE_WW] = range_q;
-        shadow_cfg[CFG_MOTION_LSB+:MOTION_N*MOTION_WW] = motion_q;
+        shadow_cfg[CFG_SPATIAL_LSB+:LUT_W] = lut_q;
     end
 
     // FRAME CONTEXTS
@@ -633,6 +625,7 @@ module stn_regs #(
     wire [63:0] sum_view = {{(64 - SSUM_W) {1'b0}}, stat_sum_q};
     reg [31:0] read_value;
     reg read_mapped;
+    integer table_index;
 
     always @(*) begin
         read_value  = 32'd0;
@@ -660,30 +653,9 @@ module stn_regs #(
             W_STAT_SAD_HI: read_value = sum_view[63:32];
             W_STAT_SAD_MEAN: read_value = {{(32 - SAD_W) {1'b0}}, stat_mean_q};
             default: begin
-                read_mapped = 1'b0;
-                for (entry = 0; entry < SPATIAL_N; entry = entry + 1) begin
-                    if (word == W_SPATIAL + entry[WORD_AW-1:0]) begin
-                        read_value  = {{(32 - SPATIAL_WW) {1'b0}}, spatial_q[entry*SPATIAL_WW+:SPATIAL_WW]};
-                        read_mapped = 1'b1;
-                    end
-                end
-                for (entry = 0; entry < NOISE_N; entry = entry + 1) begin
-                    if (word == W_NOISE + entry[WORD_AW-1:0]) begin
-                        read_value  = {{(32 - NOISE_WW) {1'b0}}, noise_q[entry*NOISE_WW+:NOISE_WW]};
-                        read_mapped = 1'b1;
-                    end
-                end
-                for (entry = 0; entry < RANGE_N; entry = entry + 1) begin
-                    if (word == W_RANGE + entry[WORD_AW-1:0]) begin
-                        read_value  = {{(32 - RANGE_WW) {1'b0}}, range_q[entry*RANGE_WW+:RANGE_WW]};
-                        read_mapped = 1'b1;
-                    end
-                end
-                for (entry = 0; entry < MOTION_N; entry = entry + 1) begin
-                    if (word == W_MOTION_LUT + entry[WORD_AW-1:0]) begin
-                        read_value  = {{(32 - MOTION_WW) {1'b0}}, motion_q[entry*MOTION_WW+:MOTION_WW]};
-                        read_mapped = 1'b1;
-                    end
+                read_mapped = |lut_hit;
+                for (table_index = 0; table_index < LUTS; table_index = table_index + 1) begin
+                    read_value = read_value | lut_rdata[32*table_index+:32];
                 end
             end
         endcase

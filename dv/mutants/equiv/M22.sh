@@ -27,13 +27,14 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -I . --top stn_regs_twin stn_regs.v stn_regs_mutant.v stn_regs_twin.sv
+read_slang -I . --top stn_regs_twin stn_regs.v stn_regs_lut.v stn_regs_mutant.v stn_regs_twin.sv
 prep -top stn_regs_twin
 
 [files]
 $PWD/rtl/include/stn_consts.vh
 $PWD/rtl/include/stn_defs.vh
 $PWD/rtl/units/stn_regs.v
+$PWD/rtl/units/stn_regs_lut.v
 $PWD/$work/stn_regs_mutant.v
 $PWD/dv/mutants/equiv/stn_regs_twin.sv
 SBY

@@ -4,7 +4,6 @@ module stn_regs_twin #(
     parameter MAX_WIDTH        = 4096,
     parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
     clk,
@@ -109,7 +108,6 @@ module stn_regs_twin #(
         .MAX_WIDTH       (MAX_WIDTH),
         .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_original (
         .clk             (clk),
@@ -163,7 +161,6 @@ module stn_regs_twin #(
         .MAX_WIDTH       (MAX_WIDTH),
         .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_mutant (
         .clk             (clk),
@@ -267,10 +264,7 @@ module stn_regs_twin #(
             assert (u_original.bias_q == u_mutant.bias_q);
             assert (u_original.base0_q == u_mutant.base0_q);
             assert (u_original.base1_q == u_mutant.base1_q);
-            assert (u_original.spatial_q == u_mutant.spatial_q);
-            assert (u_original.noise_q == u_mutant.noise_q);
-            assert (u_original.range_q == u_mutant.range_q);
-            assert (u_original.motion_q == u_mutant.motion_q);
+            assert (u_original.lut_q == u_mutant.lut_q);
             assert (u_original.sof_state == u_mutant.sof_state);
             assert (u_original.snapshot_q == u_mutant.snapshot_q);
             assert (u_original.shadow_cfg == u_mutant.shadow_cfg);
