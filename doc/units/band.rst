@@ -23,10 +23,10 @@ Module             Contents
 ``stn_band_out``   window builder: sliding window, output beat, row releases
 ================== ==========================================================================
 
-The band and every module under it take PIXELS_PER_CLOCK, MAX_WIDTH,
-SEARCH_RANGE and ADDR_WIDTH, the parameters that the derived sizes of the
-include file need. ``stn_band_rows`` takes only its ring size, entry width,
-depth and the width of the side bits that travel with a pair.
+The band and its ring, walker and builder modules take PIXELS_PER_CLOCK,
+MAX_WIDTH, SEARCH_RANGE and ADDR_WIDTH, the parameters that the derived sizes
+of the include file need. ``stn_band_rows`` takes only its ring size, entry
+width, depth and the width of the side bits that travel with a pair.
 
 We split the output side into two walkers and a follower. The window walker
 and the MC walker each step through the frames of the frame queue on their
