@@ -12,6 +12,7 @@ rtl/units/stn_band_fetch.v
 rtl/units/stn_band_mc.v
 rtl/units/stn_band_out.v
 rtl/units/stn_band_ref.v
+rtl/units/stn_band_rows.v
 rtl/units/stn_ingress.v
 rtl/units/stn_me.v
 rtl/units/stn_me_ctrl.v
@@ -22,6 +23,7 @@ rtl/units/stn_refrd.v
 rtl/units/stn_refrd_ar.v
 rtl/units/stn_refrd_unpack.v
 rtl/units/stn_regs.v
+rtl/units/stn_regs_lut.v
 rtl/units/stn_snr.v
 rtl/units/stn_snr_delay.v
 rtl/units/stn_snr_tree.v
