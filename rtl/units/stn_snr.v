@@ -2,10 +2,13 @@
 module stn_snr #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
+    // Common unit parameters, two of them unused in this unit.
+    /* verilator lint_off UNUSEDPARAM */
     parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
     parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,
@@ -18,10 +21,7 @@ module stn_snr #(
     snr_side
 );
 
-    // The shared include defines many names this unit does not use.
-    /* verilator lint_off UNUSEDPARAM */
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     // TAPS
     localparam TAPS = SPATIAL_N;
@@ -108,14 +108,8 @@ module stn_snr #(
     assign snr_valid = valid_q[SNR_LAT-1];
 
     stn_snr_delay #(
-        .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-        .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
-        .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
-        .ADDR_WIDTH      (ADDR_WIDTH),
-        .WIDTH           (SIDE_W),
-        .DEPTH           (SNR_LAT)
+        .WIDTH(SIDE_W),
+        .DEPTH(SNR_LAT)
     ) u_side_delay (
         .clk     (clk),
         .data_in (band_win_side),
@@ -134,14 +128,8 @@ module stn_snr #(
     wire [WIN_W-1:0] win_s12;
 
     stn_snr_delay #(
-        .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-        .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
-        .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
-        .ADDR_WIDTH      (ADDR_WIDTH),
-        .WIDTH           (WIN_W),
-        .DEPTH           (S_WEIGHT - S_IN)
+        .WIDTH(WIN_W),
+        .DEPTH(S_WEIGHT - S_IN)
     ) u_win_delay (
         .clk     (clk),
         .data_in (win_s1),
@@ -240,14 +228,8 @@ module stn_snr #(
                 wire [PIX_W-1:0] dist_s7;
 
                 stn_snr_delay #(
-                    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-                    .MAX_WIDTH       (MAX_WIDTH),
-                    .MAX_HEIGHT      (MAX_HEIGHT),
-                    .SEARCH_RANGE    (SEARCH_RANGE),
-                    .MAX_READS       (MAX_READS),
-                    .ADDR_WIDTH      (ADDR_WIDTH),
-                    .WIDTH           (PIX_W),
-                    .DEPTH           (S_RCP - S_DIST)
+                    .WIDTH(PIX_W),
+                    .DEPTH(S_RCP - S_DIST)
                 ) u_dist_delay (
                     .clk     (clk),
                     .data_in (dist_s2),
@@ -281,14 +263,8 @@ module stn_snr #(
                 );
 
                 stn_snr_delay #(
-                    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-                    .MAX_WIDTH       (MAX_WIDTH),
-                    .MAX_HEIGHT      (MAX_HEIGHT),
-                    .SEARCH_RANGE    (SEARCH_RANGE),
-                    .MAX_READS       (MAX_READS),
-                    .ADDR_WIDTH      (ADDR_WIDTH),
-                    .WIDTH           (1),
-                    .DEPTH           (LUT_LAT)
+                    .WIDTH(1),
+                    .DEPTH(LUT_LAT)
                 ) u_saturated_delay (
                     .clk     (clk),
                     .data_in (saturated_s9),
@@ -324,14 +300,8 @@ module stn_snr #(
             wire [SUM_WT_W-1:0] sum_wt_s19;
 
             stn_snr_tree #(
-                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-                .MAX_WIDTH       (MAX_WIDTH),
-                .MAX_HEIGHT      (MAX_HEIGHT),
-                .SEARCH_RANGE    (SEARCH_RANGE),
-                .MAX_READS       (MAX_READS),
-                .ADDR_WIDTH      (ADDR_WIDTH),
-                .COUNT           (TAPS),
-                .IN_W            (WEIGHT_W)
+                .COUNT(TAPS),
+                .IN_W (WEIGHT_W)
             ) u_sum (
                 .clk  (clk),
                 .terms(weights_s12),
@@ -339,14 +309,8 @@ module stn_snr #(
             );
 
             stn_snr_tree #(
-                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-                .MAX_WIDTH       (MAX_WIDTH),
-                .MAX_HEIGHT      (MAX_HEIGHT),
-                .SEARCH_RANGE    (SEARCH_RANGE),
-                .MAX_READS       (MAX_READS),
-                .ADDR_WIDTH      (ADDR_WIDTH),
-                .COUNT           (TAPS),
-                .IN_W            (PRODUCT_W)
+                .COUNT(TAPS),
+                .IN_W (PRODUCT_W)
             ) u_sum_wt (
                 .clk  (clk),
                 .terms(products_s14),
@@ -368,14 +332,8 @@ module stn_snr #(
             );
 
             stn_snr_delay #(
-                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-                .MAX_WIDTH       (MAX_WIDTH),
-                .MAX_HEIGHT      (MAX_HEIGHT),
-                .SEARCH_RANGE    (SEARCH_RANGE),
-                .MAX_READS       (MAX_READS),
-                .ADDR_WIDTH      (ADDR_WIDTH),
-                .WIDTH           (SUM_WT_W),
-                .DEPTH           (S_NORM - S_SUM_WT)
+                .WIDTH(SUM_WT_W),
+                .DEPTH(S_NORM - S_SUM_WT)
             ) u_sum_wt_delay (
                 .clk     (clk),
                 .data_in (sum_wt_s19),
@@ -436,14 +394,8 @@ module stn_snr #(
             wire [PIX_W-1:0] center_s24;
 
             stn_snr_delay #(
-                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-                .MAX_WIDTH       (MAX_WIDTH),
-                .MAX_HEIGHT      (MAX_HEIGHT),
-                .SEARCH_RANGE    (SEARCH_RANGE),
-                .MAX_READS       (MAX_READS),
-                .ADDR_WIDTH      (ADDR_WIDTH),
-                .WIDTH           (1),
-                .DEPTH           (S_SHIFT - S_SUM)
+                .WIDTH(1),
+                .DEPTH(S_SHIFT - S_SUM)
             ) u_zero_delay (
                 .clk     (clk),
                 .data_in (zero_s17),
@@ -451,14 +403,8 @@ module stn_snr #(
             );
 
             stn_snr_delay #(
-                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-                .MAX_WIDTH       (MAX_WIDTH),
-                .MAX_HEIGHT      (MAX_HEIGHT),
-                .SEARCH_RANGE    (SEARCH_RANGE),
-                .MAX_READS       (MAX_READS),
-                .ADDR_WIDTH      (ADDR_WIDTH),
-                .WIDTH           (PIX_W),
-                .DEPTH           (S_SHIFT - S_WEIGHT)
+                .WIDTH(PIX_W),
+                .DEPTH(S_SHIFT - S_WEIGHT)
             ) u_center_delay (
                 .clk     (clk),
                 .data_in (win_s12[CENTER*PIX_W+:PIX_W]),
@@ -486,14 +432,8 @@ module stn_snr #(
     generate
         if (PAD > 0) begin : g_pad
             stn_snr_delay #(
-                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-                .MAX_WIDTH       (MAX_WIDTH),
-                .MAX_HEIGHT      (MAX_HEIGHT),
-                .SEARCH_RANGE    (SEARCH_RANGE),
-                .MAX_READS       (MAX_READS),
-                .ADDR_WIDTH      (ADDR_WIDTH),
-                .WIDTH           (BEAT_W),
-                .DEPTH           (PAD)
+                .WIDTH(BEAT_W),
+                .DEPTH(PAD)
             ) u_pad_delay (
                 .clk     (clk),
                 .data_in (pixels_core),

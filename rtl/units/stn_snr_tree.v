@@ -1,24 +1,12 @@
 // Pipelined adder tree of the spatial filter, one adder level per clock.
-
-// Every module takes the build parameters and the shared include, and this one
-// uses none of them.
-/* verilator lint_off UNUSEDPARAM */
 module stn_snr_tree #(
-    parameter PIXELS_PER_CLOCK = 4,
-    parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
-    parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
-    parameter ADDR_WIDTH       = 32,
-    parameter COUNT            = 25,
-    parameter IN_W             = 20
+    parameter COUNT = 25,
+    parameter IN_W  = 20
 ) (
     clk,
     terms,
     total
 );
-
-    `include "stn_defs.vh"
 
     localparam LEVELS = $clog2(COUNT);  // also the latency
     localparam OUT_W = IN_W + LEVELS;
@@ -70,4 +58,3 @@ module stn_snr_tree #(
     assign total = g_level[LEVELS].sums;
 
 endmodule
-/* verilator lint_on UNUSEDPARAM */
