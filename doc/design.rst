@@ -492,7 +492,8 @@ stn_reset_sync      two-flop reset synchronizer, asynchronous assert
 stn_rcp_rom         the reciprocal table, a generated constant table
 stn_recip           NORM and RCP around the table
 stn_lut_interp      17-knot table with linear interpolation
-stn_ratio           the RATIO product and shift
+stn_ratio           the RATIO product and shift of the temporal blend; the spatial filter has its
+                    own, in two stages from a copy of the reciprocal per tap
 =================== ===========================================================================
 
 The arithmetic cells have no reset, no build parameters and a fixed latency,

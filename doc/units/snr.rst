@@ -11,10 +11,18 @@ We register the window once on entry and delay one copy of it to the product
 stage, because the P lanes share most of its columns. The distances, ratios and
 weights are per tap and live in the lanes.
 
+A value that many products of a stage read is registered once more near them,
+one copy per group of readers, so that no register drives the multipliers of a
+whole lane: the sigma reciprocal is copied for every tap, the ratio's scale and
+rounding bit for every row of five taps, and SPATIAL_W for every lane. The
+copies carry the ``keep`` attribute, because synthesis otherwise joins
+registers that always hold the same value.
+
 The context bit of every beat travels down the pipeline with it. Each field
 (NOISE, RANGE, SPATIAL_W and SPATIAL_EN) is picked from the two contexts with
 the bit of the beat one stage before the field is used, and the pick is
 registered. The select and its fan-out then stay out of the multiply stages.
+SPATIAL_W is picked and registered in each lane.
 A frame's context is not reloaded while its beats are in flight, so beats of
 two frames can follow each other with no gap.
 
@@ -42,8 +50,9 @@ Pipeline
 --------
 
 Stage n is the logic that loads the registers n clocks after the input. The
-cell latencies (LUT_LAT 2, RECIP_LAT 3, RATIO_LAT 2) set the stage numbers
-below, and the RTL derives them from the include file.
+cell latencies (LUT_LAT 2, RECIP_LAT 3) set the stage numbers below, and the
+RTL derives them from the include file. The ratio does not use ``stn_ratio``:
+its product has stages of its own here.
 
 ====== ==================================================================
 Stage  Work
@@ -51,18 +60,23 @@ Stage  Work
 1      window and context bit registered
 2      distance ``|t − c|`` for every tap, NOISE knot select
 3      NOISE interpolation gives the raw sigma
-4      sigma clamped to 16
-5–7    reciprocal of sigma (normalize, table, interpolate)
-8–9    ratio product ``d·r`` and its rounded shift
+4–6    sigma clamped to 16 on its way into the reciprocal (normalize,
+       table, interpolate)
+7      reciprocal copied for every tap; msb − 4 and 2^(msb−4) for every
+       row of five taps
+8      ``d·r[17:9]`` and ``d·r[8:0]``
+9      ratio: the two products and the rounding bit added, shifted,
+       saturation flag
 10–11  RANGE knot select and interpolation, saturation flag carried along
 12     range weight or 16·RANGE[16], times SPATIAL_W (w, 20 bits)
 13     ``w[19:10]·t`` and ``w[9:0]·t``, first level of the SW tree
-14     the two products added (``w·t``, 32 bits), second SW level
-15–17  remaining SW levels (SW at 17) and ST levels 1 to 3
-18–19  first two stages of the SW reciprocal, ST levels 4 and 5 (ST at 19)
+14–17  levels 1 to 4 of the two piece trees, SW levels 2 to 5 (SW at 17)
+18     level 5 of the piece trees, first stage of the SW reciprocal
+19     ST from the two piece sums, second stage of the SW reciprocal
 20     last stage of the SW reciprocal, ST delayed one clock to meet it
-21     ST[36:27]·RCP, ST[26:18]·RCP, ST[17:9]·RCP and ST[8:0]·RCP
-22     products added in pairs, giving ST[36:18]·RCP and ST[17:0]·RCP
+21     ST[36]·RCP, ST[35:27]·RCP, ST[26:18]·RCP, ST[17:9]·RCP and
+       ST[8:0]·RCP
+22     products added, giving ST[36:18]·RCP and ST[17:0]·RCP
 23     halves added, the low 16 bits dropped
 24     shift by msb(SW), overflow flag
 25     round, clamp to 4095, bypass select
@@ -71,10 +85,24 @@ Stage  Work
 The adder trees pair neighbours at each level and pass an odd term through, so
 25 terms take five levels, one add per clock.
 
-We give both wide products two stages, narrow products first and their sum
+The ratio ``(d·r + 2^(e+2)) >> (e+3)``, e = msb(sigma), is computed as
+``(floor(d·r / 64) + 2^s) >> (s+1)`` with s = e − 4. The clamp keeps e at 4
+or more and a 12-bit sigma keeps it at 11 or less, so s has 3 bits, and
+``floor(d·r / 64) = 8·d·r[17:9] + floor(d·r[8:0] / 64)``: the low 6 bits of
+the second product are dropped. Stage 9 keeps the ratio's low 12 bits for the
+RANGE table and the flag of a ratio of 4096 or more. The ratio is below 2^22,
+so the 24-bit sum never wraps.
+
+We give the wide products two stages, narrow products first and their sum
 next. Done in one stage, ``w·t`` and each half of ST·RCP missed 333 MHz at the
-slow corner by up to 0.36 ns. Cutting RCP into halves left the products of its
-upper half with no slack, so ST is cut into pieces and RCP stays whole.
+slow corner by up to 0.36 ns, and ``d·r`` from a reciprocal shared by 25 taps
+met it with 3 ps to spare by the layout estimate. The two pieces of ``w·t``
+are not added per tap: each is summed over the taps by a tree of its own, and
+the two sums are joined in stage 19, so no adder of ST is wider than 27 bits.
+A single tree of 32-bit products had adders of up to 37 bits. Cutting RCP into halves left the products of its
+upper half with no slack, so ST is cut into pieces and RCP stays whole. The
+top bit of ST is a piece of its own, because the 10-bit piece ST[36:27] was the
+slowest product of stage 21.
 
 The final rounding ``(ST·RCP + 2^(e+16)) >> (e+17)`` is computed as
 ``((ST·RCP >> (e+16)) + 1) >> 1``. The low 16 bits of the product then never
@@ -103,16 +131,17 @@ Product                          Operands  Count
 ================================ ========= =======
 NOISE interpolation              13 x 9    1
 sigma reciprocal interpolation   10 x 8    1
-ratio ``d·r``                    12 x 18   25
+``d·r[17:9]`` and ``d·r[8:0]``   12 x 9    50
 RANGE interpolation              9 x 9     25
 ``SPATIAL_W·WR``                 8 x 12    25
 ``w[19:10]·t`` and ``w[9:0]·t``  10 x 12   50
 SW reciprocal interpolation      10 x 8    1
-ST[36:27]·RCP                    10 x 18   1
-other pieces of ST·RCP           9 x 18    3
+9-bit pieces of ST·RCP           9 x 18    4
 ================================ ========= =======
 
-This is 132 multipliers per pixel, 528 per clock at P = 4 and 264 at P = 2.
-The largest flop groups at P = 4 are the delayed window (11 x 720 bits), the
-tap distances (100 x 12 bits over 5 stages), the two pieces of every ``w·t``
-(100 x 44 bits) and the two adder trees. No RAM is used.
+ST[36]·RCP is 18 AND gates. This is 157 multipliers per pixel, 628 per clock
+at P = 4 and 314 at P = 2. The largest flop groups at P = 4 are the delayed
+window (11 x 720 bits), the tap distances (100 x 12 bits over 5 stages), the
+reciprocal copies (100 x 18 bits), the two parts of every ``d·r`` (100 x 36
+bits), the two pieces of every ``w·t`` (100 x 44 bits) and the three adder
+trees. No RAM is used.
