@@ -10,7 +10,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import stn_model as m  # noqa: E402
-from scenario import Scenario  # noqa: E402
+from scenario import TIMED_EVENTS, Scenario  # noqa: E402
 
 CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 
@@ -64,47 +64,151 @@ def hex_width(bits):
     return (bits + 3) // 4
 
 
-def run_model(scenario):
+W1C_REGISTERS = (m.REG_IRQ_STATUS, m.REG_ERR_STATUS)
+
+
+def place_timed(events, choice):
+    """The events as the model takes them, with each timed write moved to the beat it is timed
+    on. A write completing in the cycle its frame's first beat is first presented may or may not
+    be in the snapshot, so it goes before the beat for choice 0 and after it for choice 1."""
+    beats = [i for i, event in enumerate(events) if event[0] == "B"]
+    before, after = {}, {}
+    ambiguous = 0
+    placed = []
+    seen_beats = 0
+    for event in events:
+        if event[0] == "B":
+            seen_beats += 1
+        if event[0] != "T":
+            continue
+        _, name, count, offset, kind, addr, data, _ = event
+        if kind != "W" or (addr & 0xFFC) in W1C_REGISTERS:
+            continue
+        if name not in ("present", "accept"):
+            raise m.ModelError("a timed write of 0x%03X must be timed on an input beat" % addr)
+        target = seen_beats + count
+        if target >= len(beats):
+            raise m.ModelError("timed write of 0x%03X after the last beat" % addr)
+        later = beats[target + 1:target + 1 + max(offset, 0)]
+        if any(events[i][2] for i in later):
+            raise m.ModelError("timed write of 0x%03X may land after the next frame start" % addr)
+        if name == "present" and offset < 0:
+            side = before
+        elif name == "present" and offset == 0:
+            ambiguous += 1
+            side = before if choice == 0 else after
+        else:
+            side = after
+        side.setdefault(beats[target], []).append(("W", addr, data))
+    if ambiguous > 1:
+        raise m.ModelError("more than one timed write of uncertain effect")
+    for index, event in enumerate(events):
+        if event[0] == "T":
+            continue
+        placed.extend(before.get(index, []))
+        placed.append(event)
+        placed.extend(after.get(index, []))
+    return placed, ambiguous
+
+
+def simulate(scenario, events):
     model = m.TnrModel(scenario.build)
-    ppc = scenario.build["PIXELS_PER_CLOCK"]
-    digits = hex_width(12 * ppc)
-    head = []
-    body = []
-    for event in scenario.events:
+    reads = []
+    for event in events:
         if event[0] == "Q":
             _, kind, addr, occurrence = event
-            head.append("Q %s %x %d" % (kind, addr, occurrence))
             if kind == "RD":
                 model.inject_read(addr, occurrence)
             else:
                 model.inject_write(addr, occurrence)
-    for event in scenario.events:
+    for event in events:
         kind = event[0]
         if kind == "W":
             model.write(event[1], event[2])
+        elif kind == "R":
+            reads.append(model.read(event[1]) & event[2])
+        elif kind == "B":
+            if len(event[1]) != model.ppc:
+                raise m.ModelError("beat of %d pixels at %d pixels per clock" % (len(event[1]), model.ppc))
+            model.beat(event[1], event[2], event[3])
+        elif kind == "D":
+            model.drain()
+        elif kind == "X":
+            model.reset()
+        elif kind == "E":
+            model.end()
+    return model, reads
+
+
+def merge_expect(first, second):
+    """Both runs with the span where they differ given as two alternatives"""
+    if first == second:
+        return list(first)
+    if len(first) != len(second):
+        raise m.ModelError("the alternatives differ in length")
+    differ = [i for i, (a, b) in enumerate(zip(first, second)) if a != b]
+    low, high = differ[0], differ[-1] + 1
+    for a, b in zip(first[low:high], second[low:high]):
+        if isinstance(a, str) or isinstance(b, str):
+            if a != b or a == "X":
+                raise m.ModelError("the alternatives differ in shape")
+    return first[:low] + [("A", high - low)] + first[low:high] + second[low:high] + first[high:]
+
+
+def run_model(scenario):
+    placed, ambiguous = place_timed(scenario.events, 0)
+    model, reads = simulate(scenario, placed)
+    masks = [0xFFFFFFFF] * len(reads)
+    expect = model.expect
+    memory = model.memory_expect()
+    if ambiguous:
+        other, other_reads = simulate(scenario, place_timed(scenario.events, 1)[0])
+        masks = [~(a ^ b) & 0xFFFFFFFF for a, b in zip(reads, other_reads)]
+        expect = merge_expect(model.expect, other.expect)
+        memory = sorted(set(memory) & set(other.memory_expect()))
+    model.merged_expect = expect
+    model.merged_memory = memory
+
+    ppc = scenario.build["PIXELS_PER_CLOCK"]
+    digits = hex_width(12 * ppc)
+    head = []
+    body = []
+    read_index = 0
+    for event in scenario.events:
+        if event[0] == "Q":
+            _, kind, addr, occurrence = event
+            head.append("Q %s %x %d" % (kind, addr, occurrence))
+    for event in scenario.events:
+        kind = event[0]
+        if kind == "W":
             body.append("W %03x %08x" % (event[1], event[2]))
         elif kind == "R":
-            expected = model.read(event[1]) & event[2]
-            body.append("R %03x %08x %08x" % (event[1], expected, event[2]))
+            mask = event[2] & masks[read_index]
+            body.append("R %03x %08x %08x" % (event[1], reads[read_index] & mask, mask))
+            read_index += 1
         elif kind == "B":
             _, pixels, tuser, tlast, gap = event
-            if len(pixels) != ppc:
-                raise m.ModelError("beat of %d pixels at %d pixels per clock" % (len(pixels), ppc))
             data = 0
             for index, pixel in enumerate(pixels):
                 data |= (pixel & 0xFFF) << (12 * index)
-            model.beat(pixels, tuser, tlast)
             body.append("B %0*x %d %d %d" % (digits, data, tuser, tlast, gap))
         elif kind == "I":
             body.append("I %d" % event[1])
         elif kind == "D":
-            model.drain()
             body.append("D")
         elif kind == "X":
-            model.reset()
             body.append("X %d" % event[1])
+        elif kind == "T":
+            _, name, count, offset, access, addr, data, mask = event
+            line = "T %s %d %d %s %03x %08x" % (TIMED_EVENTS[name], count, offset, access, addr, data)
+            body.append(line + (" %08x" % mask if access == "R" else ""))
+        elif kind == "G":
+            body.append("G %d %d %d" % event[1:])
+        elif kind == "K":
+            body.append("K %d" % event[1])
+        elif kind == "H":
+            body.append("H %d %d" % event[1:])
         elif kind == "E":
-            model.end()
             body.append("E")
     return model, head + body
 
@@ -128,8 +232,10 @@ def write_case(scenario, model, stim, out, drain_marks=True):
     with open(os.path.join(out, "stim.txt"), "w") as handle:
         handle.write("\n".join(stim) + "\n")
     with open(os.path.join(out, "expect.txt"), "w") as handle:
-        for item in model.expect:
-            if item == "X":
+        for item in model.merged_expect:
+            if item[0] == "A":
+                handle.write("A %d\n" % item[1])
+            elif item == "X":
                 handle.write("X\n")
             elif item == "D":
                 if drain_marks:
@@ -137,7 +243,7 @@ def write_case(scenario, model, stim, out, drain_marks=True):
             else:
                 handle.write("%0*x %d %d\n" % (digits, item[0], item[1], item[2]))
     with open(os.path.join(out, "mem_expect.txt"), "w") as handle:
-        for addr, value in model.memory_expect():
+        for addr, value in model.merged_memory:
             handle.write("%x %032x\n" % (addr, value))
     with open(os.path.join(out, "model_vectors.txt"), "w") as handle:
         for vector in model.vectors:
@@ -177,7 +283,7 @@ def main():
     write_case(scenario, model, stim, args.out, drain_marks=not args.no_drain_marks)
     beats = sum(1 for item in model.expect if isinstance(item, tuple))
     print("%s: %d stimulus lines, %d expected beats, %d memory beats, %d frames" % (
-        scenario.name, len(stim), beats, len(model.memory_expect()), len(model.frames)))
+        scenario.name, len(stim), beats, len(model.merged_memory), len(model.frames)))
 
 
 if __name__ == "__main__":

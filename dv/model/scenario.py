@@ -10,6 +10,12 @@ DEFAULT_PLUSARGS = {
     "sink_seed": 3, "watchdog": 200000,
 }
 
+# Events for timed accesses and their stim.txt names: the first presentation of an input beat,
+# its acceptance, the acceptance of a frame's last output beat and the rise of either interrupt
+# pin (which needs its IRQ_ENABLE bit).
+TIMED_EVENTS = {"present": "PRES", "accept": "ACC", "out_end": "OEND", "irq_done": "IRQD",
+                "irq_error": "IRQE"}
+
 BASE0 = 0x00010000
 BASE1 = 0x00080000
 
@@ -130,6 +136,42 @@ class Scenario:
 
     def end(self):
         self.events.append(("E",))
+
+    # TIMED REGISTER ACCESSES
+    def write_at(self, event, offset, addr, data, count=0):
+        """APB write completing `offset` clocks after the event (see TIMED_EVENTS). count skips
+        that many occurrences of the event after this point of the stimulus."""
+        self.timed(event, offset, count)
+        self.events.append(("T", event, count, offset, "W", addr, data & 0xFFFFFFFF, 0xFFFFFFFF))
+
+    def read_at(self, event, offset, addr, expected, mask=0xFFFFFFFF, count=0):
+        self.timed(event, offset, count)
+        self.events.append(("T", event, count, offset, "R", addr, expected & mask, mask))
+
+    def background_reads(self, low, high, seed="background"):
+        """Read the ID, status and statistics registers every low to high clocks"""
+        if not 1 <= low <= high:
+            raise ValueError("background read interval %d to %d" % (low, high))
+        self.events.append(("G", low, high, zlib.crc32(("%s/%s" % (self.name, seed)).encode()) & 0x7FFFFFFF))
+
+    def stop_background_reads(self):
+        self.events.append(("G", 0, 0, 0))
+
+    def check_collision(self, bit):
+        """After a drain: outcome of the last timed W1C write of IRQ_STATUS[bit]"""
+        self.events.append(("K", bit))
+
+    def check_collision_hits(self, bit, least=1):
+        self.events.append(("H", bit, least))
+
+    @staticmethod
+    def timed(event, offset, count):
+        if event not in TIMED_EVENTS:
+            raise ValueError("unknown event %s" % event)
+        if event != "present" and offset < 2:
+            raise ValueError("an access timed on %s completes 2 clocks after it at the earliest" % event)
+        if count < 0:
+            raise ValueError("negative occurrence")
 
     def beat(self, pixels, tuser=0, tlast=0, gap=0):
         self.events.append(("B", tuple(int(p) for p in pixels), int(tuser), int(tlast), int(gap)))

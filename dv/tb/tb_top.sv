@@ -8,14 +8,41 @@ module tb_top #(
 );
 
   localparam BEAT_W = 12 * PIXELS_PER_CLOCK;
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h030;
+  localparam logic [11:0] REG_ERR_STATUS = 12'h038;
   localparam logic [11:0] REG_STATUS = 12'h03C;
+  localparam logic [11:0] REG_FRAME_COUNT = 12'h040;
+  localparam logic [11:0] REG_FRAME_STATUS = 12'h044;
+  localparam logic [31:0] ID_VALUE = 32'h534E_5401;
   localparam int SETTLE = 1;  // after the falling edge, before sampling the DUT
 
   typedef enum {
     EXP_BEAT,
     EXP_RESET,
-    EXP_DRAIN
+    EXP_DRAIN,
+    EXP_ALT
   } exp_kind_t;
+
+  typedef enum {
+    EV_PRESENT,
+    EV_ACCEPT,
+    EV_OUT_END,
+    EV_IRQ_DONE,
+    EV_IRQ_ERROR
+  } event_kind_t;
+
+  // An access whose completion cycle is placed relative to a stream event
+  typedef struct packed {
+    int          kind;
+    int          target;    // occurrence of the event, counted from reset of the testbench
+    int          offset;    // completion edge minus event edge
+    bit          write;
+    logic [11:0] addr;
+    logic [31:0] data;      // write data, or the expected read value
+    logic [31:0] mask;
+    int          line;
+  } timed_t;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -24,6 +51,11 @@ module tb_top #(
   wire block_ready = rst_sync[1];
 
   always #5 clk = !clk;
+
+  // Rising edges so far. Sampled after a falling edge it names the last rising edge, and in a
+  // rising-edge block it is one less than the current edge.
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rst_sync <= 2'b00;
@@ -200,9 +232,47 @@ module tb_top #(
   bit exp_user[$];
   bit exp_last[$];
   exp_kind_t exp_kind[$];
+  int exp_length[$];  // entries per alternative, on an EXP_ALT line
   int exp_next = 0;
   int drains_seen = 0;
   int drain_marks = 0;
+
+  // alternative region of expect.txt being matched
+  int alt_base = -1;
+  int alt_length = 0;
+  int alt_offset = 0;
+  bit [1:0] alt_live = 2'b00;
+
+  // timed accesses
+  timed_t timed_queue[$];
+  int timed_pending = 0;
+  int presented_count = 0;
+  int accepted_count = 0;
+  int out_end_count = 0;
+  int irq_rise_count[2] = '{0, 0};
+  bit [1:0] irq_previous = 2'b00;
+
+  // raise and clear in one cycle, per IRQ_STATUS bit
+  bit collide_watch[2] = '{0, 0};
+  bit collide_high_at_arm[2] = '{0, 0};
+  longint collide_raised[2] = '{-1, -1};
+  longint collide_write[2] = '{-1, -1};
+  int collide_hits[2] = '{0, 0};
+  int collide_points[2] = '{0, 0};
+
+  // APB bus and background reads
+  bit apb_busy = 0;
+  longint apb_done_edge = -1;  // completion edge of the last access
+  bit last_slverr = 0;
+  bit background_on = 0;
+  bit background_started = 0;
+  int unsigned background_low = 0;
+  int unsigned background_high = 0;
+  int unsigned background_rng = 1;
+  int background_reads = 0;
+  logic [31:0] sticky_irq = '0;
+  logic [31:0] sticky_err = '0;
+  logic [31:0] last_frame_count = '0;
 
   function automatic int unsigned sink_random();
     sink_rng ^= sink_rng << 13;
@@ -242,6 +312,14 @@ module tb_top #(
         exp_data.push_back('0);
         exp_user.push_back(0);
         exp_last.push_back(0);
+      end else if (word == "A") begin
+        if ($sscanf(line, "%s %d", word, user) != 2 || user <= 0)
+          fail($sformatf("bad line in expect.txt: %s", line));
+        exp_kind.push_back(EXP_ALT);
+        exp_length.push_back(user);
+        exp_data.push_back('0);
+        exp_user.push_back(0);
+        exp_last.push_back(0);
       end else if ($sscanf(line, "%h %d %d", data, user, last) == 3) begin
         exp_kind.push_back(EXP_BEAT);
         exp_data.push_back(data);
@@ -250,27 +328,73 @@ module tb_top #(
       end else begin
         fail($sformatf("bad line in expect.txt: %s", line));
       end
+      if (exp_length.size() < exp_kind.size()) exp_length.push_back(0);
     end
     $fclose(fd);
   endfunction
 
+  // An alternative region holds two runs of equal shape, of which the output must follow one.
+  // Drain marks sit at the same places in both and count once.
+  function automatic void leave_alternatives();
+    $display("[%0t] expect.txt lines %0d to %0d: output followed alternative %s", $time,
+             alt_base, alt_base + 2 * alt_length - 1,
+             alt_live == 2'b11 ? "0 and 1" : (alt_live[0] ? "0" : "1"));
+    exp_next = alt_base + 2 * alt_length;
+    alt_base = -1;
+  endfunction
+
   function automatic void skip_drain_marks();
-    while (exp_next < exp_kind.size() && exp_kind[exp_next] == EXP_DRAIN) begin
-      exp_next++;
-      drains_seen++;
+    while (1) begin
+      if (alt_base >= 0) begin
+        if (alt_offset >= alt_length) leave_alternatives();
+        else if (exp_kind[alt_base+alt_offset] == EXP_DRAIN) begin
+          alt_offset++;
+          drains_seen++;
+        end else return;
+      end else if (exp_next < exp_kind.size() && exp_kind[exp_next] == EXP_DRAIN) begin
+        exp_next++;
+        drains_seen++;
+      end else if (exp_next < exp_kind.size() && exp_kind[exp_next] == EXP_ALT) begin
+        alt_base   = exp_next + 1;
+        alt_length = exp_length[exp_next];
+        alt_offset = 0;
+        alt_live   = 2'b11;
+      end else return;
     end
   endfunction
 
   function automatic bit all_received();
     skip_drain_marks();
-    for (int i = exp_next; i < exp_kind.size(); i++) if (exp_kind[i] == EXP_BEAT) return 0;
+    if (alt_base >= 0) return 0;
+    for (int i = exp_next; i < exp_kind.size(); i++)
+      if (exp_kind[i] == EXP_BEAT || exp_kind[i] == EXP_ALT) return 0;
     return 1;
+  endfunction
+
+  // The next expected beat opens a frame, or nothing more is expected
+  function automatic bit frame_ends_here();
+    skip_drain_marks();
+    if (alt_base >= 0) return exp_user[alt_base+alt_offset];
+    if (exp_next >= exp_kind.size()) return 1;
+    if (exp_kind[exp_next] == EXP_BEAT) return exp_user[exp_next];
+    return 0;
   endfunction
 
   // Beats not yet received when reset is applied are dropped up to the next reset mark
   function automatic void discard_to_reset_mark();
+    if (alt_base >= 0) begin
+      for (int i = alt_offset; i < alt_length; i++)
+        if (exp_kind[alt_base+i] == EXP_DRAIN) drains_seen++;
+      exp_next = alt_base + 2 * alt_length;
+      alt_base = -1;
+    end
     while (exp_next < exp_kind.size() && exp_kind[exp_next] != EXP_RESET) begin
       if (exp_kind[exp_next] == EXP_DRAIN) drains_seen++;
+      if (exp_kind[exp_next] == EXP_ALT) begin
+        for (int i = 0; i < exp_length[exp_next]; i++)
+          if (exp_kind[exp_next+1+i] == EXP_DRAIN) drains_seen++;
+        exp_next += 2 * exp_length[exp_next];
+      end
       exp_next++;
     end
     if (exp_next < exp_kind.size()) exp_next++;
@@ -287,7 +411,9 @@ module tb_top #(
       received++;
       $fdisplay(out_fd, "%0h %0d %0d", m_axis_tdata, m_axis_tuser, m_axis_tlast);
       skip_drain_marks();
-      if (exp_next >= exp_kind.size() || exp_kind[exp_next] != EXP_BEAT) begin
+      if (alt_base >= 0) begin
+        match_alternatives();
+      end else if (exp_next >= exp_kind.size() || exp_kind[exp_next] != EXP_BEAT) begin
         mismatches++;
         if (mismatches <= 10)
           fail($sformatf("output beat %0d not expected: %0h %0d %0d", received - 1, m_axis_tdata,
@@ -303,8 +429,34 @@ module tb_top #(
         end
         exp_next++;
       end
+      if (frame_ends_here()) begin
+        out_end_count++;
+        timed_event(EV_OUT_END, out_end_count, cycle + 1);
+      end
     end
   end
+
+  function automatic void match_alternatives();
+    bit [1:0] match;
+    for (int a = 0; a < 2; a++) begin
+      int i = alt_base + a * alt_length + alt_offset;
+      match[a] = m_axis_tdata === exp_data[i] && m_axis_tuser === exp_user[i] &&
+                 m_axis_tlast === exp_last[i];
+    end
+    if ((match & alt_live) == 0) begin
+      mismatches++;
+      if (mismatches <= 10)
+        fail($sformatf("output beat %0d (expect.txt line %0d or %0d): expected %0h %0d %0d or %0h %0d %0d, seen %0h %0d %0d",
+                       received - 1, alt_base + alt_offset + 1, alt_base + alt_length + alt_offset + 1,
+                       exp_data[alt_base+alt_offset], exp_user[alt_base+alt_offset],
+                       exp_last[alt_base+alt_offset], exp_data[alt_base+alt_length+alt_offset],
+                       exp_user[alt_base+alt_length+alt_offset], exp_last[alt_base+alt_length+alt_offset],
+                       m_axis_tdata, m_axis_tuser, m_axis_tlast));
+    end else begin
+      alt_live &= match;
+    end
+    alt_offset++;
+  endfunction
 
   // THROUGHPUT AND WATCHDOG
   always @(posedge clk) begin
@@ -322,7 +474,199 @@ module tb_top #(
     end
   end
 
+  // STREAM EVENTS
+  always @(posedge clk) begin
+    if (rst_n && s_axis_tvalid && s_axis_tready) begin
+      accepted_count++;
+      timed_event(EV_ACCEPT, accepted_count, cycle + 1);
+    end
+  end
+
+  // The interrupt pins are sampled like the APB data, so a rise first seen here was raised at the
+  // edge that `cycle` names.
+  always @(negedge clk) begin
+    bit [1:0] pins;
+    #(SETTLE);
+    pins = {irq_error, irq_frame_done};
+    for (int b = 0; b < 2; b++) begin
+      if (pins[b] && !irq_previous[b]) begin
+        irq_rise_count[b]++;
+        if (collide_watch[b] && collide_raised[b] < 0) collide_raised[b] = cycle;
+        timed_event(b == 0 ? EV_IRQ_DONE : EV_IRQ_ERROR, irq_rise_count[b], cycle);
+      end
+    end
+    irq_previous = pins;
+  end
+
+  // TIMED ACCESSES
+  function automatic int event_count(int kind);
+    case (kind)
+      EV_PRESENT:  return presented_count;
+      EV_ACCEPT:   return accepted_count;
+      EV_OUT_END:  return out_end_count;
+      EV_IRQ_DONE: return irq_rise_count[0];
+      default:     return irq_rise_count[1];
+    endcase
+  endfunction
+
+  task automatic arm_timed(timed_t access);
+    timed_queue.push_back(access);
+    timed_pending++;
+    if (access.write && access.addr[11:2] == REG_IRQ_STATUS[11:2]) begin
+      for (int b = 0; b < 2; b++) begin
+        if (access.data[b]) begin
+          collide_watch[b]       = 1;
+          collide_high_at_arm[b] = b == 0 ? irq_frame_done : irq_error;
+          collide_raised[b]      = -1;
+          collide_write[b]       = -1;
+        end
+      end
+    end
+    // A background read still on the bus would block the timed one
+    while (apb_busy) @(negedge clk);
+  endtask
+
+  // Start every access waiting on this occurrence; `edge_at` is the rising edge of the event
+  task automatic timed_event(int kind, int occurrence, longint edge_at);
+    for (int i = timed_queue.size() - 1; i >= 0; i--) begin
+      if (timed_queue[i].kind == kind && timed_queue[i].target == occurrence) begin
+        timed_t access = timed_queue[i];
+        timed_queue.delete(i);
+        fork
+          timed_run(access, edge_at + longint'(access.offset) - 2);
+        join_none
+      end
+    end
+  endtask
+
+  // The setup phase goes out after the falling edge named `start`, so the access completes at
+  // rising edge start + 2.
+  task automatic timed_run(timed_t access, longint start);
+    logic [31:0] seen;
+    if (clk) @(negedge clk);
+    while (cycle < start) @(negedge clk);
+    if (cycle > start || apb_busy) begin
+      fail($sformatf("stim.txt line %0d: timed access to %03h cannot complete at edge %0d (%s)",
+                     access.line, access.addr, start + 2, apb_busy ? "bus busy" : "event seen too late"));
+    end else begin
+      apb_access(access.write, access.addr, access.data, seen);
+      if (apb_done_edge != start + 2)
+        fail($sformatf("stim.txt line %0d: timed access completed at edge %0d, planned %0d",
+                       access.line, apb_done_edge, start + 2));
+      $display("[%0t] stim.txt line %0d: timed %s of %03h completed at edge %0d", $time, access.line,
+               access.write ? "write" : "read", access.addr, start + 2);
+      if (access.write && access.addr[11:2] == REG_IRQ_STATUS[11:2])
+        for (int b = 0; b < 2; b++) if (access.data[b]) collide_write[b] = start + 2;
+      if (!access.write && (seen & access.mask) !== access.data)
+        fail($sformatf("stim.txt line %0d: register %03h read %08h at edge %0d, expected %08h under mask %08h",
+                       access.line, access.addr, seen, start + 2, access.data, access.mask));
+    end
+    timed_pending--;
+  endtask
+
+  // Outcome of a W1C write timed against the raising of its IRQ_STATUS bit. The bit is raised at
+  // the edge where its pin first rises, and it must end set when the write landed at or before
+  // that edge.
+  task automatic check_collision(int b, int line_number);
+    logic [31:0] seen;
+    bit expected;
+    waiting = 1;
+    while (timed_pending > 0) @(negedge clk);
+    waiting = 0;
+    apb_read(REG_IRQ_STATUS, seen);
+    if (!collide_watch[b]) begin
+      fail($sformatf("stim.txt line %0d: no timed write of IRQ_STATUS[%0d] to check", line_number, b));
+    end else if (collide_high_at_arm[b]) begin
+      fail($sformatf("stim.txt line %0d: IRQ_STATUS[%0d] pin already high when the write was armed",
+                     line_number, b));
+    end else if (collide_write[b] < 0) begin
+      fail($sformatf("stim.txt line %0d: the timed write of IRQ_STATUS[%0d] never ran", line_number, b));
+    end else if (collide_raised[b] < 0) begin
+      fail($sformatf("stim.txt line %0d: IRQ_STATUS[%0d] never raised (W1C at edge %0d), ends %0d",
+                     line_number, b, collide_write[b], seen[b]));
+    end else begin
+      expected = collide_write[b] <= collide_raised[b];
+      collide_points[b]++;
+      if (collide_write[b] == collide_raised[b]) collide_hits[b]++;
+      $display("[%0t] IRQ_STATUS[%0d] raised at edge %0d, W1C landed at edge %0d (%0d), ends %0d",
+               $time, b, collide_raised[b], collide_write[b], collide_write[b] - collide_raised[b], seen[b]);
+      if (seen[b] !== expected)
+        fail($sformatf("stim.txt line %0d: IRQ_STATUS[%0d] ends %0d, expected %0d for a W1C at edge %0d and a raise at edge %0d",
+                       line_number, b, seen[b], expected, collide_write[b], collide_raised[b]));
+    end
+    collide_watch[b] = 0;
+  endtask
+
+  // BACKGROUND READS
+  function automatic int unsigned background_random();
+    background_rng ^= background_rng << 13;
+    background_rng ^= background_rng >> 17;
+    background_rng ^= background_rng << 5;
+    return background_rng;
+  endfunction
+
+  function automatic logic [11:0] background_address(int unsigned pick);
+    case (pick % 11)
+      0: return REG_ID;
+      1: return REG_IRQ_STATUS;
+      2: return REG_ERR_STATUS;
+      3: return REG_STATUS;
+      4: return REG_FRAME_COUNT;
+      5: return REG_FRAME_STATUS;
+      default: return 12'h048 + 12'(4 * (pick % 11 - 6));  // STAT_FALLBACK to STAT_SAD_MEAN
+    endcase
+  endfunction
+
+  // Only what holds at any moment: the ID, no pslverr on a mapped register, bits that are never
+  // set, at most two open frames, and status bits and the frame count that never fall until a
+  // W1C write or a reset.
+  function automatic void background_check(logic [11:0] addr, logic [31:0] value, bit slverr);
+    string problem = "";
+    if (slverr) problem = "pslverr";
+    case (addr)
+      REG_ID: if (value !== ID_VALUE) problem = "wrong ID";
+      REG_IRQ_STATUS: begin
+        if ((sticky_irq & ~value) != 0) problem = "IRQ_STATUS bit fell without a W1C write";
+        sticky_irq |= value & 32'h3;
+      end
+      REG_ERR_STATUS: begin
+        if (value[8]) problem = "ERR_STATUS.BLENDED set";
+        if ((sticky_err & ~value) != 0) problem = "ERR_STATUS bit fell without a W1C write";
+        sticky_err |= value & 32'h7F;
+      end
+      REG_STATUS: if (value[1:0] == 2'd3) problem = "three open frames";
+      REG_FRAME_COUNT: begin
+        if (value < last_frame_count) problem = "FRAME_COUNT fell";
+        last_frame_count = value;
+      end
+      REG_FRAME_STATUS: if (value[6]) problem = "FRAME_STATUS.CONFIG_ERR set";
+      default: ;
+    endcase
+    if (problem != "")
+      fail($sformatf("background read of %03h at edge %0d: %08h, %s", addr, cycle, value, problem));
+  endfunction
+
+  task automatic background_loop();
+    logic [11:0] addr;
+    logic [31:0] value;
+    forever begin
+      if (!background_on) begin
+        @(negedge clk);
+        continue;
+      end
+      repeat (background_low + background_random() % (background_high - background_low + 1))
+        @(negedge clk);
+      if (!background_on || !rst_n || !block_ready || apb_busy || timed_pending > 0) continue;
+      addr = background_address(background_random());
+      apb_read(addr, value);
+      background_reads++;
+      background_check(addr, value, last_slverr);
+    end
+  endtask
+
   // APB MASTER
+  always @(posedge clk) if (psel && penable && pready) apb_done_edge <= cycle + 1;
+
   // The driver changes its outputs with blocking assignments just after the falling edge and
   // samples the DUT a moment later. This keeps it free of races at the rising edge in both
   // simulators, which order resumed tasks and nonblocking updates differently.
@@ -330,6 +674,8 @@ module tb_top #(
                             output logic [31:0] rdata);
     bit done;
     bit slverr;
+    while (apb_busy) @(negedge clk);
+    apb_busy = 1;
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
@@ -349,6 +695,10 @@ module tb_top #(
     psel    = 1'b0;
     penable = 1'b0;
     pwrite  = 1'b0;
+    last_slverr = slverr;
+    apb_busy = 0;
+    if (write && addr[11:2] == REG_IRQ_STATUS[11:2]) sticky_irq &= ~data;
+    if (write && addr[11:2] == REG_ERR_STATUS[11:2]) sticky_err &= ~data;
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data);
@@ -360,8 +710,10 @@ module tb_top #(
     apb_access(1'b0, addr, '0, data);
   endtask
 
+  // Timed accesses go first, so a STATUS poll never holds the bus when one is due
   task automatic wait_status_idle();
     logic [31:0] status;
+    while (timed_pending > 0) @(negedge clk);
     forever begin
       apb_read(REG_STATUS, status);
       activity = $sformatf("%s, STATUS %08h", activity_step, status);
@@ -387,9 +739,28 @@ module tb_top #(
     repeat (gap) @(negedge clk);
   endtask
 
+  // A beat with accesses timed on its presentation is held back until the earliest of them can
+  // go out first, so any offset can be met. The beat is presented at edge `present_at`.
+  task automatic present_timed();
+    int hold = 0;
+    longint present_at;
+    presented_count++;
+    foreach (timed_queue[i])
+      if (timed_queue[i].kind == EV_PRESENT && timed_queue[i].target == presented_count &&
+          1 - timed_queue[i].offset > hold)
+        hold = 1 - timed_queue[i].offset;
+    present_at = cycle + 1 + longint'(hold);
+    timed_event(EV_PRESENT, presented_count, present_at);
+    repeat (hold) @(negedge clk);
+  endtask
+
   // The driver resumes in the first cycle after the block leaves reset
   task automatic apply_reset(input int cycles);
+    while (apb_busy) @(negedge clk);
     rst_n = 1'b0;
+    sticky_irq = '0;
+    sticky_err = '0;
+    last_frame_count = '0;
     discard_to_reset_mark();
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
@@ -407,6 +778,8 @@ module tb_top #(
     $fclose(out_fd);
     $display("received %0d output beats, %0d mismatches, ready_drop %0d", received, mismatches,
              ready_drop);
+    if (background_started) $display("%0d background register reads", background_reads);
+    if (timed_queue.size() > 0) fail($sformatf("%0d timed accesses never started", timed_queue.size()));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
@@ -445,6 +818,10 @@ module tb_top #(
     int user;
     int last;
     int count;
+    int offset;
+    string event_name;
+    string access_kind;
+    timed_t access;
 
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -459,9 +836,66 @@ module tb_top #(
       case (command)
         "B": begin
           void'($sscanf(line, "%s %h %d %d %d", command, data, user, last, count));
+          present_timed();
           waiting = 1;
           send_beat(data, user[0], last[0], count);
           waiting = 0;
+        end
+        "T": begin
+          access = '0;
+          access.line = line_number;
+          access.mask = '1;
+          // One of the simulators counts a conversion past the end of the line as a failure
+          if ($sscanf(line, "%s %s %d %d %s", command, event_name, count, offset, access_kind) != 5 ||
+              (access_kind == "W" && $sscanf(line, "%s %s %d %d %s %h %h", command, event_name, count,
+                                             offset, access_kind, address, value) != 7) ||
+              (access_kind == "R" && $sscanf(line, "%s %s %d %d %s %h %h %h", command, event_name, count,
+                                             offset, access_kind, address, value, mask) != 8) ||
+              (access_kind != "W" && access_kind != "R"))
+            fail($sformatf("stim.txt line %0d: bad timed access %s", line_number, line));
+          access.offset = offset;
+          access.addr   = address[11:0];
+          access.data   = value;
+          access.write  = access_kind == "W";
+          if (!access.write) access.mask = mask;
+          case (event_name)
+            "PRES": access.kind = EV_PRESENT;
+            "ACC":  access.kind = EV_ACCEPT;
+            "OEND": access.kind = EV_OUT_END;
+            "IRQD": access.kind = EV_IRQ_DONE;
+            "IRQE": access.kind = EV_IRQ_ERROR;
+            default: fail($sformatf("stim.txt line %0d: unknown event %s", line_number, event_name));
+          endcase
+          access.target = event_count(access.kind) + count + 1;
+          arm_timed(access);
+        end
+        "G": begin
+          void'($sscanf(line, "%s %d %d %d", command, user, last, count));
+          background_on = user > 0 && last >= user;
+          if (background_on) begin
+            background_low  = user;
+            background_high = last;
+            background_rng  = count * 32'h2545_F491 + 32'h7F4A_7C15;
+            if (background_rng == 0) background_rng = 1;
+            if (!background_started) begin
+              background_started = 1;
+              fork
+                background_loop();
+              join_none
+            end
+          end
+        end
+        "K": begin
+          void'($sscanf(line, "%s %d", command, count));
+          check_collision(count, line_number);
+        end
+        "H": begin
+          void'($sscanf(line, "%s %d %d", command, user, count));
+          $display("IRQ_STATUS[%0d]: %0d timed W1C writes checked, %0d in the raising cycle", user,
+                   collide_points[user], collide_hits[user]);
+          if (collide_hits[user] < count)
+            fail($sformatf("stim.txt line %0d: %0d W1C writes of IRQ_STATUS[%0d] landed in the raising cycle, at least %0d needed",
+                           line_number, collide_hits[user], user, count));
         end
         "W": begin
           void'($sscanf(line, "%s %h %h", command, address, value));
