@@ -86,8 +86,7 @@ F5   One single-port vector buffer would meet the search's     low      One bank
      write and the band's read.
 F6   A row is counted complete before its write error reaches  low      The bad map serializes the error's read-modify-write       bad_rows_per_row, write_error
      the bad map, so a query reads a stale bit.                         before any query.
-F7   A SCENE_CUT write meets its own self-clear.               low      The write wins and applies to the next frame.              none: the cycle cannot be placed from
-                                                                                                                                   the stimulus files
+F7   A SCENE_CUT write meets its own self-clear.               low      The write wins and applies to the next frame.              scene_cut_snapshot
 F8   A flagged current row enters the proxy of its block row,  low      None: rows inside the flag footprint are spatial-only,     flagged_row_footprint (footprint only)
      so unflagged rows of that block row blend with a vector            and a wrong vector on other rows only raises the motion
      found on padded data, and the block's SAD is counted.              index, which the motion table turns into fallback.

@@ -47,6 +47,11 @@ Structure
   Since an APB write in the driver completes before the next beat is
   presented, a write placed before that beat is in the snapshot and a write
   placed after it is not.
+- A write timed on a beat (see Timed accesses) is applied before that beat
+  when it completes before the beat is first presented, and after it
+  otherwise. A write that completes in the presentation cycle of a frame's
+  first beat may or may not be in the snapshot, so the generator runs the
+  model both ways and expects either result (see below).
 - When a frame's last input row is in (or an early start of frame ends it),
   the model decides REF_PRESENT and REF_VALID, reads the previous frame's
   buffer through the packed memory image with the armed read errors, and runs
@@ -119,7 +124,10 @@ them.
 - REF_BASEn_LO is checked under the mask 0xFFFFFFF0, and the HI registers are
   not read back in 32-bit builds.
 - Status and statistics registers are read only after a drain, and the model
-  refuses to generate such a read elsewhere.
+  refuses to generate such a read elsewhere. Background reads during a frame
+  are checked by the testbench alone, and a timed W1C write of IRQ_STATUS or
+  ERR_STATUS is not given to the model, whose outcome the testbench checks
+  instead.
 - The expect.txt file carries a ``D`` line at every drain, matching the ``D``
   commands of stim.txt in order (``--no-drain-marks`` leaves them out).
 
@@ -170,7 +178,8 @@ Part               Role
 ================== =========================================================================
 driver             reads stim.txt line by line and runs each command to completion
 stream source      presents one beat per ``B`` command and holds it until it is accepted
-APB master         two-cycle accesses for ``W``, ``R`` and the STATUS polls of ``D`` and ``E``
+APB master         two-cycle accesses for ``W``, ``R`` and the STATUS polls of ``D`` and ``E``,
+                   timed accesses in their own threads and background reads, one at a time
 stn_axi_mem        AXI4 memory with random latencies and stalls, error injection and a backdoor
 output sink        random ``m_axis_tready``, dumps every beat to out_beats.txt
 scoreboard         compares every output beat in order with expect.txt
@@ -208,6 +217,63 @@ written reads as a hash of its address. The model behaves as follows:
   and across resets. An erroneous read beat carries random data.
 - Reset drops every burst in flight. The stored data and the counts are kept.
 - ``check_expected`` compares mem_expect.txt through the backdoor.
+
+Timed accesses
+~~~~~~~~~~~~~~
+
+The driver runs the stimulus in one thread, so a ``W`` or ``R`` falls between
+two beats. A ``T`` command instead arms one access and lets the driver go on.
+The access completes (its access phase is sampled with ``pready``) exactly
+``offset`` rising edges after an event, counted from the ``T`` line:
+
+========= ==================================================================
+Event     Edge
+========= ==================================================================
+``PRES``  first presentation of an input beat (``tvalid`` sampled high)
+``ACC``   acceptance of an input beat
+``OEND``  acceptance of the last output beat of a frame
+``IRQD``  rise of ``irq_frame_done``, which needs IRQ_ENABLE[0]
+``IRQE``  rise of ``irq_error``, which needs IRQ_ENABLE[1]
+========= ==================================================================
+
+The setup phase goes out in the cycle before, so an access reacting to an
+event completes two edges after it at the earliest, and the scenario API
+refuses smaller offsets for every event but ``PRES``. For ``PRES`` the driver
+holds the beat back until the access can start first, so any offset can be
+met, zero and negative ones included. Each access checks that it completed at
+the planned edge, and fails when the bus was busy or the event came too late.
+Background reads pause while an access is armed, and ``D``, ``E`` and ``K``
+wait until every armed access has run, so a STATUS poll never holds the bus
+when one is due. A plain ``W`` or ``R`` between a ``T`` and its event is the
+scenario's concern.
+
+The edges are counted as the testbench samples them. An interrupt pin that is
+first seen high after the falling edge that follows rising edge e was raised
+at e, because the pins are IRQ_STATUS AND IRQ_ENABLE without a register
+between them.
+
+A W1C write of IRQ_STATUS that is timed against the raising of its bit is
+checked by ``K``. The raising edge E is the rise of the bit's pin, and the
+write's edge is W. A bit raised at the edge where the write clears it ends
+set, so the bit must read one when W ≤ E and zero when W > E. A pin that never
+rises fails, since a write that wins over a set in the same cycle shows
+exactly that. ``H`` fails when no checked write landed at W = E, so a sweep
+must really hit the raising edge.
+
+Background reads
+~~~~~~~~~~~~~~~~
+
+``G lo hi seed`` starts reads of ID, IRQ_STATUS, ERR_STATUS, STATUS,
+FRAME_COUNT, FRAME_STATUS and the five STAT registers, one every lo to hi
+clocks, with the register and the gap drawn from their own xorshift stream.
+They run through frames, drains and gaps, but never during a reset or an
+armed timed access. Only what holds at any moment is checked:
+
+- ID reads 0x534E5401, and no read answers with ``pslverr``.
+- ERR_STATUS[8] and FRAME_STATUS[6] (never set per the bit layout) are zero,
+  and STATUS shows at most two open frames.
+- A set IRQ_STATUS or ERR_STATUS bit stays set until a W1C write of it, and
+  FRAME_COUNT never falls. A reset clears this history.
 
 Driver commands
 ~~~~~~~~~~~~~~~
@@ -273,7 +339,7 @@ config.json      ``case``, ``build`` (the six parameters), ``plusargs`` passed a
                  optional ``measure`` and ``targets``
 stim.txt         one driver command per line (table below)
 expect.txt       expected output beats ``<data> <tuser> <tlast>``, ``X`` at a reset, ``D`` at
-                 a drain
+                 a drain, ``A <n>`` before two alternatives of n lines each
 mem_expect.txt   ``<addr> <data128>``, the expected 16-byte beats after ``E``
 out_beats.txt    every received output beat, written by the testbench
 vectors.txt      ``<global block row> <block col> <dy> <dx> <poisoned>``, written by the
@@ -282,19 +348,32 @@ ready_drop.txt   cycles out of reset with ``s_axis_tvalid`` high and ``s_axis_tr
                  the first accepted beat, written by the testbench
 ================ ==========================================================================
 
-================================== ============================================================
-Command                            Action
-================================== ============================================================
-``B <data> <tuser> <tlast> <g>``   present one input beat until accepted, then idle g cycles
-``W <addr> <data>``                APB write with every byte strobe
-``R <addr> <expected> <mask>``     APB read, error if the masked value differs
-``I <n>``                          idle n cycles
-``D``                              drain (see above)
-``X <n>``                          reset for n cycles
-``Q RD <addr> <k>``                the k-th read of the beat at addr returns SLVERR
-``Q WR <addr> <k>``                the k-th write burst containing addr gets SLVERR
-``E``                              end of test
-================================== ============================================================
+========================================== ==============================================================
+Command                                    Action
+========================================== ==============================================================
+``B <data> <tuser> <tlast> <g>``           present one input beat until accepted, then idle g cycles
+``W <addr> <data>``                        APB write with every byte strobe
+``R <addr> <expected> <mask>``             APB read, error if the masked value differs
+``I <n>``                                  idle n cycles
+``D``                                      drain (see above)
+``X <n>``                                  reset for n cycles
+``Q RD <addr> <k>``                        the k-th read of the beat at addr returns SLVERR
+``Q WR <addr> <k>``                        the k-th write burst containing addr gets SLVERR
+``T <event> <k> <offset> W <a> <d>``       write completing ``offset`` edges after the (k + 1)-th event
+``T <event> <k> <offset> R <a> <e> <m>``   timed read, error if the masked value differs
+``G <lo> <hi> <seed>``                     background reads every lo to hi clocks, ``G 0 0 0`` stops them
+``K <bit>``                                outcome of the last timed W1C write of IRQ_STATUS[bit]
+``H <bit> <n>``                            at least n such writes landed at the raising edge
+``E``                                      end of test
+========================================== ==============================================================
+
+An ``A`` region holds the part of expect.txt where the two model runs of a
+write of uncertain effect differ, one alternative after the other. Drain marks
+sit at the same lines in both. The scoreboard matches each beat against both
+and drops an alternative at its first mismatch, so the output must follow one
+of them from start to end, and the log names the one taken. Register reads
+after such a write are checked under a mask that leaves out the bits in which
+the two runs differ, and memory only where both runs agree.
 
 Checkers
 --------
@@ -413,11 +492,17 @@ smallest frames, partial blocks, W = 4 mod 8           small_frames
 register snapshot, writes during a frame               reg_write_mid_frame, sof_snapshot_wait
 frame start waiting for a free context                 sof_snapshot_wait
 SCENE_CUT for exactly one frame                        scene_cut_mid
+SCENE_CUT written one edge before, in and after the    scene_cut_snapshot
+snapshot copy, and in the presentation cycle
+W1C of IRQ_STATUS in the cycle the bit is raised,      irq_done_w1c_collision,
+FRAME_DONE and ERROR                                   irq_error_w1c_collision
 reconfiguration flush (phase, geometry, base address)  bayer_phase_change, geometry_change,
                                                        base_address_change
 bursts split at 4 KB boundaries                        base_address_change, build_width8192
 read error, poisoned block rows, REF_POISONED          read_error_mid_frame
 write error, bad rows of the next frame                write_error, bad_rows_per_row
+status and statistics read at random times in frames   throughput_target_reg_reads,
+                                                       read_error_reg_reads, write_error_reg_reads
 short line, flag footprint rows r − 4 to r + 4         short_line, flagged_row_footprint,
                                                        bad_rows_per_row
 long line, discard up to ``tlast`` or ``tuser``        long_line, long_line_last_row,
@@ -429,7 +514,8 @@ statistics, mean SAD without a search                  stats_first_frame, every 
 reset during a frame with the source running           reset_mid_frame_source_running
 reset with reads and writes outstanding,               reset_mid_traffic
 APB access and beat in the first cycle after reset
-throughput, no input stall at full rate                throughput_target
+throughput, no input stall at full rate                throughput_target,
+                                                       throughput_target_reg_reads
 line delay of 10 rows at full rate                     throughput_target, every well-formed case
 noise variance of a static scene                       variance_target
 accuracy against the floating-point model              accuracy_target
@@ -441,8 +527,21 @@ SEARCH_RANGE 1 and 3                                   build_range1, build_range
 unit behaviour of stn_snr, stn_me, stn_band, stn_refrd unit/snr, unit/me, unit/band, unit/refrd
 ====================================================== =====================================
 
-The interrupt outputs are only checked against their enables at the ports.
-IRQ_STATUS itself is covered by the register reads of the scenarios.
+The interrupt outputs are checked against their enables at the ports, and
+their rises time the W1C collision tests. IRQ_STATUS itself is covered by the
+register reads of the scenarios.
+
+The collision and snapshot tests place their writes as follows. The SCENE_CUT
+write of scene_cut_snapshot completes at P − 1, P + 1, P + 2 and P, where P
+is the first presentation of the frame's first beat and the snapshot is
+copied at P + 1. The first cuts its own frame, the next two cut the following
+frame (at P + 1 the write wins over the self-clear), and the last may do
+either, so it comes last and its two outcomes are alternatives. The W1C sweeps
+have no exact raising edge to aim at, so each point is a frame of its own and
+the write moves one edge per frame: from 30 to 100 edges after the last
+output beat for FRAME_DONE, with a write channel of fixed latency so the
+distance barely moves, and from −2 to 20 edges after the presentation of the
+tlast beat of a short row for ERROR.
 
 Unit testbenches
 ----------------
