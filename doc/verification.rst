@@ -705,7 +705,7 @@ at ``-O0``.
 ``--commit REV`` measures a commit exported to ``build/cov/src`` instead of
 the working tree, and ``--report-only`` redoes the merge and the summary.
 
-Results of ``make coverage`` on the final tree, with all 51 runs passing and
+Results of ``make coverage`` on the final tree, with all 57 runs passing and
 every cover property hit:
 
 =========== ===== ================== ================
