@@ -13,9 +13,9 @@ reach: depth 12
 smtbmc bitwuzla
 
 [script]
-ppc2: read_slang -I . --top stn_wr_pack_props -G PIXELS_PER_CLOCK=2 -G MAX_WIDTH=256 -G MAX_HEIGHT=64 stn_wr_pack.v stn_wr_pack_props.sv
-ppc4: read_slang -I . --top stn_wr_pack_props -G PIXELS_PER_CLOCK=4 -G MAX_WIDTH=256 -G MAX_HEIGHT=64 stn_wr_pack.v stn_wr_pack_props.sv
-reach: read_slang -I . --top stn_wr_pack_props -G PIXELS_PER_CLOCK=4 -G MAX_WIDTH=256 -G MAX_HEIGHT=64 stn_wr_pack.v stn_wr_pack_props.sv
+ppc2: read_slang -I . --top stn_wr_pack_props -G PIXELS_PER_CLOCK=2 -G MAX_WIDTH=256 stn_wr_pack.v stn_wr_pack_props.sv
+ppc4: read_slang -I . --top stn_wr_pack_props -G PIXELS_PER_CLOCK=4 -G MAX_WIDTH=256 stn_wr_pack.v stn_wr_pack_props.sv
+reach: read_slang -I . --top stn_wr_pack_props -G PIXELS_PER_CLOCK=4 -G MAX_WIDTH=256 stn_wr_pack.v stn_wr_pack_props.sv
 prep -top stn_wr_pack_props
 
 [files]

@@ -1,9 +1,7 @@
 module stn_wr_pack_props #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
     clk,
@@ -62,9 +60,7 @@ module stn_wr_pack_props #(
     stn_wr_pack #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_dut (
         .clk           (clk),

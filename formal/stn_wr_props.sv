@@ -5,9 +5,7 @@
 module stn_wr_pack #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
     clk,
@@ -81,12 +79,7 @@ endmodule
 
 (* blackbox *)
 module stn_wr_badmap #(
-    parameter PIXELS_PER_CLOCK = 4,
-    parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
-    parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
-    parameter ADDR_WIDTH       = 32
+    parameter MAX_HEIGHT = 4096
 ) (
     clk,
     rst_n,
@@ -106,7 +99,7 @@ module stn_wr_badmap #(
     wr_bad_bit
 );
 
-    `include "stn_defs.vh"
+    `include "stn_consts.vh"
 
     input wire clk;
     input wire rst_n;
@@ -167,7 +160,6 @@ module stn_wr_props #(
     parameter MAX_WIDTH        = 4096,
     parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
     clk,
@@ -239,7 +231,6 @@ module stn_wr_props #(
         .MAX_WIDTH       (MAX_WIDTH),
         .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_dut (
         .clk          (clk),

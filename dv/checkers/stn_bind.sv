@@ -11,9 +11,7 @@ bind stn_top stn_top_chk #(
 bind stn_me stn_vec_mon #(
     .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
     .MAX_WIDTH       (MAX_WIDTH),
-    .MAX_HEIGHT      (MAX_HEIGHT),
     .SEARCH_RANGE    (SEARCH_RANGE),
-    .MAX_READS       (MAX_READS),
     .ADDR_WIDTH      (ADDR_WIDTH)
 ) u_vec_mon (
     .clk           (clk),
@@ -28,9 +26,7 @@ bind stn_me stn_vec_mon #(
 bind stn_me stn_me_chk #(
     .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
     .MAX_WIDTH       (MAX_WIDTH),
-    .MAX_HEIGHT      (MAX_HEIGHT),
     .SEARCH_RANGE    (SEARCH_RANGE),
-    .MAX_READS       (MAX_READS),
     .ADDR_WIDTH      (ADDR_WIDTH)
 ) u_me_chk (.*);
 
@@ -51,19 +47,10 @@ bind stn_fifo stn_formal_fifo_chk #(
 ) u_formal_chk (.*);
 
 bind stn_refrd_ar stn_formal_ar_chk #(
-    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-    .MAX_WIDTH       (MAX_WIDTH),
-    .MAX_HEIGHT      (MAX_HEIGHT),
-    .SEARCH_RANGE    (SEARCH_RANGE),
-    .MAX_READS       (MAX_READS),
-    .ADDR_WIDTH      (ADDR_WIDTH)
+    .MAX_READS (MAX_READS),
+    .ADDR_WIDTH(ADDR_WIDTH)
 ) u_formal_chk (.*);
 
 bind stn_wr stn_formal_wr_chk #(
-    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-    .MAX_WIDTH       (MAX_WIDTH),
-    .MAX_HEIGHT      (MAX_HEIGHT),
-    .SEARCH_RANGE    (SEARCH_RANGE),
-    .MAX_READS       (MAX_READS),
-    .ADDR_WIDTH      (ADDR_WIDTH)
+    .ADDR_WIDTH(ADDR_WIDTH)
 ) u_formal_chk (.*);

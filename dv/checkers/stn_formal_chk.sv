@@ -5,21 +5,12 @@
 // ) u_formal_chk (.*);
 //
 // bind stn_refrd_ar stn_formal_ar_chk #(
-//     .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-//     .MAX_WIDTH       (MAX_WIDTH),
-//     .MAX_HEIGHT      (MAX_HEIGHT),
-//     .SEARCH_RANGE    (SEARCH_RANGE),
-//     .MAX_READS       (MAX_READS),
-//     .ADDR_WIDTH      (ADDR_WIDTH)
+//     .MAX_READS (MAX_READS),
+//     .ADDR_WIDTH(ADDR_WIDTH)
 // ) u_formal_chk (.*);
 //
 // bind stn_wr stn_formal_wr_chk #(
-//     .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-//     .MAX_WIDTH       (MAX_WIDTH),
-//     .MAX_HEIGHT      (MAX_HEIGHT),
-//     .SEARCH_RANGE    (SEARCH_RANGE),
-//     .MAX_READS       (MAX_READS),
-//     .ADDR_WIDTH      (ADDR_WIDTH)
+//     .ADDR_WIDTH(ADDR_WIDTH)
 // ) u_formal_chk (.*);
 
 // The three checkers share one file, next to the proofs they mirror.
@@ -131,14 +122,8 @@ endmodule
 
 // READ BURST SPLITTER
 module stn_formal_ar_chk #(
-    // The checker takes the unit's parameter set and the shared include, so some names go unused.
-    /* verilator lint_off UNUSEDPARAM */
-    parameter PIXELS_PER_CLOCK = 4,
-    parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
-    parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
-    parameter ADDR_WIDTH       = 32
+    parameter MAX_READS  = 8,
+    parameter ADDR_WIDTH = 32
 ) (
     clk,
     rst_n,
@@ -161,8 +146,7 @@ module stn_formal_ar_chk #(
     m_axi_arprot
 );
 
-    `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
+    `include "stn_consts.vh"
 
     // Assertions sample the reset synchronously through disable iff, which is intended.
     /* verilator lint_off SYNCASYNCNET */
@@ -291,14 +275,7 @@ endmodule
 
 // WRITE MASTER
 module stn_formal_wr_chk #(
-    // The checker takes the unit's parameter set and the shared include, so some names go unused.
-    /* verilator lint_off UNUSEDPARAM */
-    parameter PIXELS_PER_CLOCK = 4,
-    parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
-    parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
-    parameter ADDR_WIDTH       = 32
+    parameter ADDR_WIDTH = 32
 ) (
     clk,
     rst_n,
@@ -326,8 +303,7 @@ module stn_formal_wr_chk #(
     m_axi_bready
 );
 
-    `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
+    `include "stn_consts.vh"
 
     // Assertions sample the reset synchronously through disable iff, which is intended.
     /* verilator lint_off SYNCASYNCNET */

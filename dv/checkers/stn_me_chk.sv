@@ -3,19 +3,13 @@
 // bind stn_me stn_me_chk #(
 //     .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
 //     .MAX_WIDTH       (MAX_WIDTH),
-//     .MAX_HEIGHT      (MAX_HEIGHT),
 //     .SEARCH_RANGE    (SEARCH_RANGE),
-//     .MAX_READS       (MAX_READS),
 //     .ADDR_WIDTH      (ADDR_WIDTH)
 // ) u_me_chk (.*);
 module stn_me_chk #(
-    // The checker takes the unit's parameter set and the shared include, so some names go unused.
-    /* verilator lint_off UNUSEDPARAM */
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
     clk,
@@ -46,7 +40,6 @@ module stn_me_chk #(
 );
 
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     input wire clk;
     input wire rst_n;

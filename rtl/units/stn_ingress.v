@@ -1,12 +1,8 @@
 // Input framing: frame-start handshake and regeneration of exactly W x H pixels per frame.
 module stn_ingress #(
-    // Every unit takes the full parameter set and the shared include, used or not.
-    /* verilator lint_off UNUSEDPARAM */
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
     clk,
@@ -37,7 +33,6 @@ module stn_ingress #(
 );
 
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     localparam SKID_DEPTH = 16;
     localparam SKID_W = BEAT_W + 2;

@@ -1,12 +1,8 @@
 // Motion search unit: proxy rows, full search per 8x8 block and the vector buffer.
 module stn_me #(
-    // Every unit takes the full parameter set and the shared include, so some names go unused.
-    /* verilator lint_off UNUSEDPARAM */
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
     clk,
@@ -36,7 +32,6 @@ module stn_me #(
 );
 
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     localparam PAIR_W = 2 * ENTRY_W;
     localparam PWORD_W = PROXY_ENTRY * PROXY_W;
@@ -92,9 +87,7 @@ module stn_me #(
     stn_me_proxy #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH),
         .ROWS            (CPROXY_ROWS),
         .ATTR_W          (CP_ATTR)
@@ -122,9 +115,7 @@ module stn_me #(
     stn_me_proxy #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH),
         .ROWS            (RPROXY_ROWS),
         .ATTR_W          (1)
@@ -183,9 +174,7 @@ module stn_me #(
     stn_me_ctrl #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_ctrl (
         .clk              (clk),
@@ -283,9 +272,7 @@ module stn_me #(
     stn_me_sad #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_sad (
         .clk             (clk),
@@ -345,9 +332,7 @@ module stn_me #(
     stn_me_decide #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_decide (
         .clk             (clk),

@@ -1,12 +1,8 @@
 // Motion search row sequencer: frame set-up, row start, column stream and releases.
 module stn_me_ctrl #(
-    // Every unit takes the full parameter set and the shared include, so some names go unused.
-    /* verilator lint_off UNUSEDPARAM */
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
     clk,
@@ -55,7 +51,6 @@ module stn_me_ctrl #(
 );
 
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     localparam R = SEARCH_RANGE;
     localparam LANES = CAND_SIDE;

@@ -1,12 +1,8 @@
 // Proxy row builder that sums the 2x2 quads of each row pair into proxy words.
 module stn_me_proxy #(
-    // Every unit takes the full parameter set and the shared include, so some names go unused.
-    /* verilator lint_off UNUSEDPARAM */
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32,
     parameter ROWS             = 2,     // proxy rows held, one RAM each
     parameter ATTR_W           = 1      // row attribute bits, ORed over the row
@@ -26,7 +22,6 @@ module stn_me_proxy #(
 );
 
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     localparam PAIR_W = 2 * ENTRY_W;
     localparam PWORD_W = PROXY_ENTRY * PROXY_W;

@@ -1,12 +1,8 @@
 // Motion search datapath: proxy pixel streams, absolute differences and SAD accumulation.
 module stn_me_sad #(
-    // Every unit takes the full parameter set and the shared include, so some names go unused.
-    /* verilator lint_off UNUSEDPARAM */
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
     clk,
@@ -44,7 +40,6 @@ module stn_me_sad #(
 );
 
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     localparam R = SEARCH_RANGE;
     localparam LANES = CAND_SIDE;

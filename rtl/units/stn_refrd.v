@@ -1,10 +1,7 @@
 // Reference fetch: reads each frame's buffer back, row by row, into the reference ring.
 module stn_refrd #(
-    // Every unit takes the full parameter set and the shared include, used or not.
-    /* verilator lint_off UNUSEDPARAM */
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
     parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
@@ -47,7 +44,6 @@ module stn_refrd #(
 );
 
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     localparam BA_W = ADDR_WIDTH - 4;  // 16-byte beat address
     localparam NE_W = (RING_AW > 0) ? RING_AW : 1;  // last entry index of a row
@@ -325,12 +321,8 @@ module stn_refrd #(
     wire read_done = m_axi_rvalid && m_axi_rready && m_axi_rlast;
 
     stn_refrd_ar #(
-        .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-        .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
-        .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
-        .ADDR_WIDTH      (ADDR_WIDTH)
+        .MAX_READS (MAX_READS),
+        .ADDR_WIDTH(ADDR_WIDTH)
     ) u_ar (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -353,9 +345,7 @@ module stn_refrd #(
     stn_refrd_unpack #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_unpack (
         .clk            (clk),

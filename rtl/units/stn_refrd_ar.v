@@ -1,13 +1,7 @@
 // Reference fetch burst splitter and read address channel.
 module stn_refrd_ar #(
-    // Every unit takes the full parameter set and the shared include, used or not.
-    /* verilator lint_off UNUSEDPARAM */
-    parameter PIXELS_PER_CLOCK = 4,
-    parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
-    parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
-    parameter ADDR_WIDTH       = 32
+    parameter MAX_READS  = 8,
+    parameter ADDR_WIDTH = 32
 ) (
     clk,
     rst_n,
@@ -26,8 +20,7 @@ module stn_refrd_ar #(
     m_axi_arprot
 );
 
-    `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
+    `include "stn_consts.vh"
 
     localparam BA_W = ADDR_WIDTH - 4;
     localparam OPEN_W = $clog2(MAX_READS + 1);

@@ -1,12 +1,8 @@
 // Reference fetch unpack: 128-bit read beats into ring entries of 4P pixels.
 module stn_refrd_unpack #(
-    // Every unit takes the full parameter set and the shared include, used or not.
-    /* verilator lint_off UNUSEDPARAM */
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
     clk,
@@ -30,7 +26,6 @@ module stn_refrd_unpack #(
 );
 
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     localparam NE_W = (RING_AW > 0) ? RING_AW : 1;
     localparam LASTG_W = (PPC > 1) ? $clog2(PPC) : 1;

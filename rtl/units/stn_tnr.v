@@ -1,12 +1,8 @@
 // Temporal blend, output buffering, writeback copy and the issue credit for the band.
 module stn_tnr #(
-    // Every unit takes the full parameter set and the shared include, used or not.
-    /* verilator lint_off UNUSEDPARAM */
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
     clk,
@@ -38,7 +34,6 @@ module stn_tnr #(
 );
 
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     // LANE STAGES, matching stn_tnr_lane
     localparam INDEX_AT = LUT_LAT + 1 + RECIP_LAT + RATIO_LAT;
@@ -140,14 +135,7 @@ module stn_tnr #(
     genvar lane;
     generate
         for (lane = 0; lane < PPC; lane = lane + 1) begin : g_lane
-            stn_tnr_lane #(
-                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-                .MAX_WIDTH       (MAX_WIDTH),
-                .MAX_HEIGHT      (MAX_HEIGHT),
-                .SEARCH_RANGE    (SEARCH_RANGE),
-                .MAX_READS       (MAX_READS),
-                .ADDR_WIDTH      (ADDR_WIDTH)
-            ) u_lane (
+            stn_tnr_lane u_lane (
                 .clk         (clk),
                 .spatial_pix (snr_data[lane*PIX_W+:PIX_W]),
                 .ref_pix     (snr_side[SIDE_MC_LSB+lane*PIX_W+:PIX_W]),

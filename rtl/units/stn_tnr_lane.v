@@ -1,14 +1,5 @@
 // Temporal blend of one pixel lane: noise sigma, motion index, alpha and the blend.
-module stn_tnr_lane #(
-    // Every unit takes the full parameter set and the shared include, used or not.
-    /* verilator lint_off UNUSEDPARAM */
-    parameter PIXELS_PER_CLOCK = 4,
-    parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
-    parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
-    parameter ADDR_WIDTH       = 32
-) (
+module stn_tnr_lane (
     clk,
     spatial_pix,
     ref_pix,
@@ -20,8 +11,7 @@ module stn_tnr_lane #(
     fallback
 );
 
-    `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
+    `include "stn_consts.vh"
 
     // STAGES (cycles after the lane input)
     localparam SIGMA_AT = LUT_LAT;  // raw sigma out of the noise table

@@ -1,12 +1,9 @@
 // Reference writeback: packs output rows into write bursts and tracks each buffer's rows.
 module stn_wr #(
-    // Every unit takes the full parameter set and the shared include, used or not.
-    /* verilator lint_off UNUSEDPARAM */
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
     parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
     clk,
@@ -50,7 +47,6 @@ module stn_wr #(
 );
 
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     localparam BA_W = ADDR_WIDTH - 4;
     localparam IN_W = BEAT_W + 5;  // {flag, eof, eol, sof, ctx, pixels}
@@ -190,9 +186,7 @@ module stn_wr #(
     stn_wr_pack #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_pack (
         .clk           (clk),
@@ -486,12 +480,7 @@ module stn_wr #(
 
     // BAD MAP
     stn_wr_badmap #(
-        .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-        .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
-        .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
-        .ADDR_WIDTH      (ADDR_WIDTH)
+        .MAX_HEIGHT(MAX_HEIGHT)
     ) u_badmap (
         .clk       (clk),
         .rst_n     (rst_n),

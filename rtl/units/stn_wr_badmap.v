@@ -1,13 +1,6 @@
 // Bad-row map of both reference buffers, one bit per row, in a single-port RAM.
 module stn_wr_badmap #(
-    // Every unit takes the full parameter set and the shared include, used or not.
-    /* verilator lint_off UNUSEDPARAM */
-    parameter PIXELS_PER_CLOCK = 4,
-    parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
-    parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
-    parameter ADDR_WIDTH       = 32
+    parameter MAX_HEIGHT = 4096
 ) (
     clk,
     rst_n,
@@ -27,8 +20,7 @@ module stn_wr_badmap #(
     wr_bad_bit
 );
 
-    `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
+    `include "stn_consts.vh"
 
     localparam ROW_AW = $clog2(MAX_HEIGHT);
     // Words of 256 rows fill one fakeram7_64x256 at MAX_HEIGHT 4096, the smallest macro.

@@ -1,12 +1,8 @@
 // Writeback packer: output beats into 128-bit words and write bursts.
 module stn_wr_pack #(
-    // Every unit takes the full parameter set and the shared include, used or not.
-    /* verilator lint_off UNUSEDPARAM */
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
     clk,
@@ -42,7 +38,6 @@ module stn_wr_pack #(
 );
 
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     localparam BA_W = ADDR_WIDTH - 4;
     localparam UNIT_SH = (PPC % 4 == 0) ? 4 : (PPC % 2 == 0) ? 3 : 2;

@@ -2,9 +2,7 @@
 module stn_me_search_twin #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
 ) (
     clk,
@@ -140,9 +138,7 @@ module stn_me_search_twin #(
     stn_me_ctrl #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_ctrl_a (
         .clk              (clk),
@@ -193,9 +189,7 @@ module stn_me_search_twin #(
     stn_me_sad #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_sad_a (
         .clk             (clk),
@@ -235,9 +229,7 @@ module stn_me_search_twin #(
     stn_me_ctrl #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_ctrl_b (
         .clk              (clk),
@@ -288,9 +280,7 @@ module stn_me_search_twin #(
     stn_me_sad_mutant #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_sad_b (
         .clk             (clk),

@@ -1,14 +1,10 @@
 // stn_wr as the registers see it: wr_err_ctx only with wr_err.
 module stn_wr_err_view #(
-    // Only the unit takes the sizes.
-    /* verilator lint_off UNUSEDPARAM */
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
     parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,
@@ -50,9 +46,7 @@ module stn_wr_err_view #(
     wr_err_ctx
 );
 
-    /* verilator lint_off UNUSEDPARAM */
     `include "stn_defs.vh"
-    /* verilator lint_on UNUSEDPARAM */
 
     input wire clk;
     input wire rst_n;
@@ -103,7 +97,6 @@ module stn_wr_err_view #(
         .MAX_WIDTH       (MAX_WIDTH),
         .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
-        .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
     ) u_wr (
         .clk          (clk),

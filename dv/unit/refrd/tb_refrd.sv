@@ -1,7 +1,6 @@
 module tb_refrd #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
-    parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
     parameter MAX_READS        = 8,
     parameter ADDR_WIDTH       = 32
@@ -61,7 +60,6 @@ module tb_refrd #(
     stn_refrd #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
-        .MAX_HEIGHT      (MAX_HEIGHT),
         .SEARCH_RANGE    (SEARCH_RANGE),
         .MAX_READS       (MAX_READS),
         .ADDR_WIDTH      (ADDR_WIDTH)
