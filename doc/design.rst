@@ -279,9 +279,10 @@ stage turns beats into ring entries of E pixels.
 Unit interfaces
 ---------------
 
-Every unit has the parameters PIXELS_PER_CLOCK, MAX_WIDTH, MAX_HEIGHT,
-SEARCH_RANGE, MAX_READS and ADDR_WIDTH, ``clk`` and the synchronized
-``rst_n``. A signal is named after the unit that drives it. A valid/ready pair
+Every unit has the parameters PIXELS_PER_CLOCK, MAX_WIDTH, SEARCH_RANGE and
+ADDR_WIDTH, which size the shared include, and takes MAX_HEIGHT or MAX_READS
+only where it uses them (stn_wr and stn_refrd). Generic cells take only their
+own sizes. Every unit has ``clk`` and the synchronized ``rst_n``. A signal is named after the unit that drives it. A valid/ready pair
 moves a transfer in every cycle in which both are high. A pulse is high for
 one cycle. Entry pixel j of an entry sits in bits [12j+11:12j]; pixels past W
 are zero.

@@ -29,15 +29,15 @@ stn_fifo/depth3          DATA_W 4, DEPTH 3                        induction, 10 
 stn_fifo/depth4          DATA_W 4, DEPTH 4                        induction, 10 proved  1.2 s
 stn_fifo/depth8          DATA_W 4, DEPTH 8                        induction, 10 proved  1.4 s
 stn_fifo/reach4          DEPTH 4                                  cover, 12     reached 0.9 s
-stn_refrd_ar/reads2      MAX_READS 2, MAX_WIDTH 256               induction, 8  proved  4.6 s
-stn_refrd_ar/reads3      MAX_READS 3, MAX_WIDTH 256               induction, 8  proved  5.2 s
-stn_refrd_ar/reads8      MAX_READS 8, MAX_WIDTH 256               induction, 8  proved  4.4 s
-stn_refrd_ar/reads16     MAX_READS 16, MAX_WIDTH 256              induction, 8  proved  4.1 s
+stn_refrd_ar/reads2      MAX_READS 2, rows of 256 pixels          induction, 8  proved  4.6 s
+stn_refrd_ar/reads3      MAX_READS 3, rows of 256 pixels          induction, 8  proved  5.2 s
+stn_refrd_ar/reads8      MAX_READS 8, rows of 256 pixels          induction, 8  proved  4.4 s
+stn_refrd_ar/reads16     MAX_READS 16, rows of 256 pixels         induction, 8  proved  4.1 s
 stn_refrd_ar/reach3      MAX_READS 3                              cover, 16     reached 0.8 s
 stn_wr/prove             P 2, MAX_WIDTH 256, MAX_HEIGHT 64        induction, 2  proved  31.5 s
 stn_wr/reach             same                                     cover, 16     reached 4.4 s
-stn_wr_pack/ppc2         P 2, MAX_WIDTH 256, MAX_HEIGHT 64        induction, 4  proved  0.7 s
-stn_wr_pack/ppc4         P 4, MAX_WIDTH 256, MAX_HEIGHT 64        induction, 4  proved  1.0 s
+stn_wr_pack/ppc2         P 2, MAX_WIDTH 256                       induction, 4  proved  0.7 s
+stn_wr_pack/ppc4         P 4, MAX_WIDTH 256                       induction, 4  proved  1.0 s
 stn_wr_pack/reach        P 4                                      cover, 12     reached 0.8 s
 ======================== ======================================== ============= ======= ========
 
