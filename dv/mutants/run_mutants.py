@@ -55,7 +55,7 @@ NEAR_LINES = 20
 
 
 def fold(text):
-    return " ".join(text.split())
+    return "".join(text.split())
 
 
 def apply(row, copy):
@@ -63,7 +63,7 @@ def apply(row, copy):
     with open(path) as handle:
         lines = handle.read().split("\n")
     number = int(row["line"]) - 1
-    # White space is folded, so a reformatted line still matches its row.
+    # White space is ignored, so a reformatted line still matches its row.
     old = fold(row["old"])
     if not (0 <= number < len(lines) and fold(lines[number]) == old):
         # A line that moved is the nearest copy of its text, within a few lines.
