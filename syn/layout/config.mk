@@ -1,0 +1,32 @@
+export DESIGN_NAME     = stn_top
+export DESIGN_NICKNAME = stn_top
+export PLATFORM        = asap7
+
+# The netlist comes from synthesis (SYNTH_NETLIST_FILES on the command line)
+export SDC_FILE        = $(realpath $(dir $(DESIGN_CONFIG))../stn_top.sdc)
+
+# MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_64x256.lib \
+                         $(LIB_DIR)/fakeram7_256x256.lib \
+                         $(LIB_DIR)/fakeram7_2048x39.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+# The fakeram models have one corner only, so both corners read the same macro timing.
+export CORNER          = WC
+export CORNERS         = WC BC
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION  ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     ?= 0.60
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl
