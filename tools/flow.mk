@@ -25,3 +25,52 @@ synth:
 	STN_ROOT=$(ROOT) STN_OUT=$(BUILD)/syn STN_THREADS=$$(nproc) STN_LIBS="$(ASAP7_SLOW) $(ASAP7_MACROS)" \
 	  gatesyn tools/synth.tcl > $(BUILD)/syn/synth.log 2>&1 || (tail -40 $(BUILD)/syn/synth.log; exit 1)
 	@$(PYTHON) tools/syn_report.py $(BUILD)/syn
+
+# LAYOUT
+# pnr: synthesis of one layout's build, the router through the ORFS flow, then the report check.
+# PNR_LAYOUT names the layout and picks its parameter overrides; PNR_CHECKS takes later checks of
+# the routed netlist.
+PNR_LAYOUT      ?= default
+PNR_P_default   :=
+PNR_P_ppc2      := PIXELS_PER_CLOCK=2
+PNR_P_ppc2_w512 := PIXELS_PER_CLOCK=2 MAX_WIDTH=512
+PNR_PARAMS      ?= $(PNR_P_$(PNR_LAYOUT))
+PNR_CHECKS      ?=
+PNR_DIR         := $(BUILD)/pnr/$(PNR_LAYOUT)
+PNR_WORK        := $(PNR_DIR)/flow
+PNR_RESULTS     := $(PNR_WORK)/results/asap7/stn_top/base
+PNR_CONFIG      := $(ROOT)/syn/layout/config.mk
+PNR_ROUTER      ?= /usr/local/bin/laypnr
+FLOW_HOME       ?= /opt/orfs/flow
+
+.PHONY: pnr pnr-synth layout layout-report
+
+pnr: layout $(PNR_CHECKS)
+
+pnr-synth:
+	@rm -rf $(PNR_DIR)/syn && mkdir -p $(PNR_DIR)/syn
+	@echo "synthesis of layout $(PNR_LAYOUT): $(if $(PNR_PARAMS),$(PNR_PARAMS),default build)"
+	@echo "$(PNR_PARAMS)" > $(PNR_DIR)/params.txt
+	STN_ROOT=$(ROOT) STN_OUT=$(PNR_DIR)/syn STN_THREADS=$$(nproc) STN_PARAMS="$(PNR_PARAMS)" \
+	  STN_LIBS="$(ASAP7_SLOW) $(ASAP7_MACROS)" \
+	  gatesyn tools/synth.tcl > $(PNR_DIR)/syn/synth.log 2>&1 || (tail -40 $(PNR_DIR)/syn/synth.log; exit 1)
+	@$(PYTHON) tools/syn_report.py $(PNR_DIR)/syn
+
+# The flow copies the netlist as its synthesis step and then runs every stage on the router.
+layout: pnr-synth
+	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
+	@echo "layout $(PNR_LAYOUT): flow log in $(PNR_DIR)/flow.log"
+	cd $(PNR_WORK) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_WORK) \
+	  FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$$(nproc) \
+	  SYNTH_NETLIST_FILES=$(PNR_DIR)/syn/stn_top.v finish > $(PNR_DIR)/flow.log 2>&1 \
+	  || (tail -40 $(PNR_DIR)/flow.log; exit 1)
+	cp $(PNR_RESULTS)/6_final.v   $(PNR_DIR)/stn_top_routed.v
+	cp $(PNR_RESULTS)/6_final.def $(PNR_DIR)/stn_top_routed.def
+	cp $(PNR_RESULTS)/6_final.odb $(PNR_DIR)/stn_top_routed.odb
+	cp $(PNR_RESULTS)/6_final.sdc $(PNR_DIR)/stn_top_routed.sdc
+	$(PYTHON) syn/layout/layout_report.py $(PNR_DIR)
+
+# The report check alone, on a finished layout
+layout-report:
+	$(PYTHON) syn/layout/layout_report.py $(PNR_DIR)
