@@ -66,9 +66,8 @@ def read_failing(path):
         match = END_ROW.match(line)
         if not match:
             raise LayoutError(f"{path.name}: unparsed line: {line}")
-        slack = float(match.group(5))
-        if slack < 0:
-            total += slack
+        if match.group(6) == "VIOLATED":
+            total += float(match.group(5))
             count += 1
     return total, count
 
