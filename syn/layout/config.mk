@@ -28,10 +28,5 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     ?= 0.60
 
-# HOLD
-# Hold is repaired on estimated wires before detailed routing. With no margin the routed,
-# extracted layout missed hold at BC by up to 18 ps, so the repair aims 30 ps past zero.
-export HOLD_SLACK_MARGIN ?= 30
-
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl
