@@ -27,9 +27,8 @@ synth:
 	@$(PYTHON) tools/syn_report.py $(BUILD)/syn
 
 # LAYOUT
-# pnr: synthesis of one layout's build, the router through the ORFS flow, then the report check.
-# PNR_LAYOUT names the layout and picks its parameter overrides; PNR_CHECKS takes later checks of
-# the routed netlist.
+# PNR_LAYOUT picks a layout and its parameter overrides. Targets listed in PNR_CHECKS run on the
+# routed netlist after the layout, so each of them should also depend on layout.
 PNR_LAYOUT      ?= default
 PNR_P_default   :=
 PNR_P_ppc2      := PIXELS_PER_CLOCK=2
