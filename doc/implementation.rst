@@ -21,8 +21,8 @@ Layout       Parameters                          Use
 ============ =================================== ================================
 default      none (4 pixels per clock, 4096 x    the shipped build
              4096)
-ppc2         PIXELS_PER_CLOCK=2                  reduced build, if ever needed
-ppc2_w512    PIXELS_PER_CLOCK=2 MAX_WIDTH=512    reduced build, if ever needed
+ppc2         PIXELS_PER_CLOCK=2                  reduced build (half the filters)
+ppc2_w512    PIXELS_PER_CLOCK=2 MAX_WIDTH=512    reduced build, not laid out yet
 ============ =================================== ================================
 
 A layout writes into ``build/pnr/<layout>/``:
@@ -146,6 +146,26 @@ worst setup path of the first run starts at the APB address (``paddr[2]`` to
 ``u_regs.prdata_q[7]``), not in the spatial filter, whose closest path had
 99 ps in synthesis.
 
+We also laid out the reduced build ``ppc2`` once, with the settings above
+(``make pnr PNR_LAYOUT=ppc2``). Synthesis gives 222,824 cells (50,664
+registers) and 107 macros (104 fakeram7_256x256), so the die grows to
+865.1 µm square. It misses hold at BC in the same way:
+
+======================== ==============================================
+Figure                   ppc2
+======================== ==============================================
+Cells, without fill      421,573 (93,631 hold buffers)
+Cell area                347,926 µm² (macros 298,802)
+Utilization              46.9%
+Router DRC violations    0
+Unrouted nets            0 of 424,505
+Data ports with min and  539 of 539
+max delays
+WC setup, hold slack     +159.6 ps, +27.5 ps
+BC setup, hold slack     +1,365.0 ps, −15.6 ps (TNS −176.2, 35)
+Flow time                18.9 min
+======================== ==============================================
+
 Hold
 ----
 
@@ -167,3 +187,6 @@ Hold is what fails, and it is costly to repair here:
 - With a 30 ps margin the second repair met its buffer limit too
   (104,506 buffers) and left input paths unrepaired, the worst from
   ``m_axi_rresp[1]`` to ``u_refrd.u_unpack.acc[166]`` (−123.7 ps at BC).
+- In ``ppc2`` the worst misses are between the register file's frame
+  contexts and the spatial filter's noise inputs (``u_regs.ctx1_q`` to
+  ``u_snr.noise_s1``, ``u_regs.snapshot_q`` to ``u_regs.ctx0_q``).
