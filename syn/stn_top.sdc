@@ -1,7 +1,12 @@
 # Stancha-TNR timing constraints, times in picoseconds
 set period 3000.0
 create_clock -name clk -period $period [get_ports clk]
-set_clock_uncertainty 50.0 [get_clocks clk]
+# Setup keeps 50 ps for jitter and on-chip variation. Hold is checked on a
+# single edge, where jitter does not apply, and the propagated clock tree
+# carries its own skew after clock tree synthesis, so hold keeps 20 ps for
+# variation of the tree only.
+set_clock_uncertainty -setup 50.0 [get_clocks clk]
+set_clock_uncertainty -hold 20.0 [get_clocks clk]
 
 # I/O budget: a fifth of the period is taken outside the block at most, and
 # the hold-side minimum assumes a registered neighbour with a short clock-to-q.

@@ -28,5 +28,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     ?= 0.60
 
+# HOLD
+# Routing cost up to 18 ps of hold slack after the repair on estimated wires,
+# so the repair aims 25 ps past zero.
+export HOLD_SLACK_MARGIN = 25
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl
