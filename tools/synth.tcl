@@ -1,6 +1,6 @@
 # Synthesis of stn_top for ASAP7 at the slow corner.
 # Environment: STN_LIBS (Liberty files, macros last), STN_OUT (output folder), STN_ROOT (repository),
-# STN_THREADS (threads).
+# STN_THREADS (threads), and optionally STN_PARAMS (top-level overrides, NAME=VALUE words).
 set root $::env(STN_ROOT)
 set out  $::env(STN_OUT)
 file mkdir $out
@@ -18,7 +18,16 @@ foreach line [split [read $list_file] "\n"] {
     lappend sources $root/$line
 }
 close $list_file
-read_rtl -top stn_top -include $root/rtl/include {*}$sources
+set overrides {}
+if {[info exists ::env(STN_PARAMS)]} {
+    foreach word $::env(STN_PARAMS) {
+        if {![regexp {^[A-Z_]+=[0-9]+$} $word]} {
+            error "STN_PARAMS: $word is not NAME=VALUE"
+        }
+        lappend overrides -parameter $word
+    }
+}
+read_rtl -top stn_top -include $root/rtl/include {*}$overrides {*}$sources
 read_sdc $root/syn/stn_top.sdc
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_thread_count $::env(STN_THREADS)
