@@ -31,7 +31,8 @@ read_rtl -top stn_top -include $root/rtl/include {*}$overrides {*}$sources
 read_sdc $root/syn/stn_top.sdc
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_thread_count $::env(STN_THREADS)
-synthesize
+# The stages guide the equivalence checker and leave the netlist as it is
+synthesize -stages $out/stages
 report_results > $out/results.rpt
 report_checks -path_count 400 -format end > $out/paths_end.rpt
 report_checks -path_count 5 > $out/paths_full.rpt
