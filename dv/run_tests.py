@@ -27,6 +27,7 @@ DEFAULT_BUILD = {"PIXELS_PER_CLOCK": 4, "MAX_WIDTH": 4096, "MAX_HEIGHT": 4096, "
                  "MAX_READS": 8, "ADDR_WIDTH": 32}
 
 RTL_LIST = "rtl/stn_top.f"
+TB_LIST = "dv/tb/tb.f"
 SEED = 1
 RUN_TIMEOUT = 3600
 COMPILE_TIMEOUT = 3600
@@ -190,7 +191,7 @@ def prepare(test):
 
 def top_files():
     macros = sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "dv/macros/*.v")))
-    return ["-f", RTL_LIST] + macros + ["-f", "dv/tb/tb.f"]
+    return ["-f", RTL_LIST] + macros + ["-f", TB_LIST]
 
 
 def last_line(text):
@@ -392,11 +393,13 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="parallel runs")
     parser.add_argument("--keep", action="store_true", help="keep the case folders of passing tests")
     parser.add_argument("--rtl", default=RTL_LIST, help="file list of the top level")
+    parser.add_argument("--tb", default=TB_LIST, help="file list of the top-level testbench")
     parser.add_argument("--seed", type=int, default=SEED, help="simulator seed")
     parser.add_argument("--cases", default=CASES, help="folder of the case folders")
     args = parser.parse_args()
     globals()["CASES"] = os.path.abspath(args.cases)
     globals()["RTL_LIST"] = args.rtl
+    globals()["TB_LIST"] = args.tb
     globals()["SEED"] = args.seed
 
     sim = args.sim or default_simulator()

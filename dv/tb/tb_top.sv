@@ -83,6 +83,10 @@ module tb_top #(
   wire                   irq_frame_done;
   wire                   irq_error;
 
+  // A netlist has its build fixed and takes no parameters
+`ifdef STN_GATE_LEVEL
+  stn_top u_dut (
+`else
   stn_top #(
       .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
       .MAX_WIDTH       (MAX_WIDTH),
@@ -91,6 +95,7 @@ module tb_top #(
       .MAX_READS       (MAX_READS),
       .ADDR_WIDTH      (ADDR_WIDTH)
   ) u_dut (
+`endif
       .clk           (clk),
       .rst_n         (rst_n),
       .s_axis_tvalid (s_axis_tvalid),

@@ -1,0 +1,1 @@
+bind tb_top stn_xstart_chk u_xstart_chk (.*);
