@@ -25,3 +25,73 @@ synth:
 	STN_ROOT=$(ROOT) STN_OUT=$(BUILD)/syn STN_THREADS=$$(nproc) STN_LIBS="$(ASAP7_SLOW) $(ASAP7_MACROS)" \
 	  gatesyn tools/synth.tcl > $(BUILD)/syn/synth.log 2>&1 || (tail -40 $(BUILD)/syn/synth.log; exit 1)
 	@$(PYTHON) tools/syn_report.py $(BUILD)/syn
+
+# EQUIVALENCE AND GATE LEVEL
+
+# lec: eqcheck of a netlist against the RTL at the parameters of the shipped build LEC_BUILD
+LEC_NETLIST ?= $(BUILD)/syn/stn_top.v
+LEC_BUILD   ?= default
+LEC_STAGES  ?= $(BUILD)/syn/stages
+LEC_NAME    ?= syn
+LEC_WALL    ?= 5400
+
+lec:
+	$(PYTHON) tools/lec.py $(LEC_NETLIST) --name $(LEC_NAME) --wall $(LEC_WALL) \
+	  $(foreach p,$(P_$(LEC_BUILD)),--param $(p)) $(if $(LEC_STAGES),--stages $(LEC_STAGES))
+
+# syn-build: synth.tcl at the parameters of the shipped build SYN_BUILD, into build/syn-SYN_BUILD
+SYN_BUILD ?= width256
+
+syn-build:
+	@mkdir -p $(BUILD)/syn-$(SYN_BUILD)
+	STN_ROOT=$(ROOT) STN_OUT=$(BUILD)/syn-$(SYN_BUILD) STN_THREADS=$$(nproc) STN_PARAMS="$(P_$(SYN_BUILD))" \
+	  STN_LIBS="$(ASAP7_SLOW) $(ASAP7_MACROS)" gatesyn tools/synth.tcl > $(BUILD)/syn-$(SYN_BUILD)/synth.log 2>&1 \
+	  || (tail -40 $(BUILD)/syn-$(SYN_BUILD)/synth.log; exit 1)
+	@$(PYTHON) tools/syn_report.py $(BUILD)/syn-$(SYN_BUILD)
+
+# syn-units, lec-units: the default build synthesized with its units kept whole, then each unit
+# and the logic around them proved on their own, for netlists too large for one proof
+LEC_UNITS ?= stn_regs stn_ingress stn_band stn_me stn_snr stn_tnr stn_wr stn_refrd
+
+syn-units:
+	@mkdir -p $(BUILD)/syn-units
+	STN_ROOT=$(ROOT) STN_OUT=$(BUILD)/syn-units STN_THREADS=$$(nproc) STN_KEEP="$(LEC_UNITS)" \
+	  STN_LIBS="$(ASAP7_SLOW) $(ASAP7_MACROS)" gatesyn tools/synth.tcl > $(BUILD)/syn-units/synth.log 2>&1 \
+	  || (tail -40 $(BUILD)/syn-units/synth.log; exit 1)
+	@$(PYTHON) tools/syn_report.py $(BUILD)/syn-units
+
+lec-units:
+	@failed=""; for unit in $(LEC_UNITS); do \
+	  $(PYTHON) tools/lec.py $(BUILD)/syn-units/stn_top.v --name units/$$unit --top $$unit --wall $(LEC_WALL) \
+	    || failed="$$failed $$unit"; \
+	done; \
+	$(PYTHON) tools/lec.py $(BUILD)/syn-units/stn_top.v --name units/stn_top --units-as-boxes --wall $(LEC_WALL) \
+	  || failed="$$failed stn_top"; \
+	if [ -n "$$failed" ]; then echo "lec-units: not proved:$$failed"; exit 1; fi
+
+# gls, xstart: smoke_small on a netlist in Poppy, four-state from X, with the ASAP7 cell models
+# and dv/macros; xstart adds the checker of unknown control outputs
+GLS_NETLIST ?= $(BUILD)/syn/stn_top.v
+GLS_NAME    ?= syn
+GLS_DIR     := $(BUILD)/gls/$(GLS_NAME)
+ASAP7_MODEL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_MODELS    := $(sort $(wildcard $(ASAP7_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(ASAP7_MODEL_DIR)/empty.v
+
+gls-list:
+	@test -f $(GLS_NETLIST) || (echo "gls: no netlist at $(GLS_NETLIST)"; exit 1)
+	@test $(words $(filter-out %/empty.v,$(ASAP7_MODELS))) -eq 5 || (echo "gls: ASAP7 RVT cell models missing in $(ASAP7_MODEL_DIR)"; exit 1)
+	@for f in $(ASAP7_MODELS); do test -f $$f || (echo "gls: $$f is missing"; exit 1) || exit 1; done
+	@mkdir -p $(GLS_DIR)
+	@printf '%s\n' $(abspath $(GLS_NETLIST)) $(ASAP7_MODELS) > $(GLS_DIR)/netlist.f
+
+gls: gls-list
+	$(PYTHON) dv/run_tests.py --sim poppy_gates --rtl $(GLS_DIR)/netlist.f --tb dv/gls/tb_gates.f \
+	  --cases $(GLS_DIR)/cases --keep --list dv/tests/ci.txt smoke_small
+
+xstart: gls-list
+	$(PYTHON) dv/run_tests.py --sim poppy_gates --rtl $(GLS_DIR)/netlist.f --tb dv/gls/tb_xstart.f \
+	  --cases $(GLS_DIR)/xstart --keep --list dv/tests/ci.txt smoke_small
+	@grep -q "^X start: [1-9][0-9]* cycles checked" $(GLS_DIR)/xstart/smoke_small/sim.log \
+	  || (echo "xstart: the check of unknown outputs did not run"; exit 1)
+
+.PHONY: lec syn-build syn-units lec-units gls-list gls xstart

@@ -5,6 +5,11 @@ set root $::env(STN_ROOT)
 set out  $::env(STN_OUT)
 file mkdir $out
 
+# Units kept whole, for a proof unit by unit (STN_KEEP, module names)
+if {[info exists ::env(STN_KEEP)] && $::env(STN_KEEP) ne ""} {
+    set_keep_hierarchy -in_place {*}$::env(STN_KEEP)
+}
+
 foreach lib $::env(STN_LIBS) {
     read_liberty $lib
 }

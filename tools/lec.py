@@ -1,0 +1,251 @@
+#!/usr/bin/env python3
+"""Prove a netlist of stn_top equal to the RTL at the same build parameters with eqcheck.
+gatesyn writes the RTL as the word-level reference, the netlist is copied without the
+layout's physical-only cells, and the job compares both, fakeram macros at their pins."""
+import argparse
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TOP = "stn_top"
+UNITS = ["stn_regs", "stn_ingress", "stn_band", "stn_me", "stn_snr", "stn_tnr", "stn_wr", "stn_refrd"]
+LIB_DIR = os.path.join(os.environ.get("FLOW_HOME", "/opt/orfs/flow"), "platforms", "asap7", "lib", "NLDM")
+CELL_LIBS = ["asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz", "asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz",
+             "asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz", "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib",
+             "asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"]
+MACRO_LIBS = ["fakeram7_64x256.lib", "fakeram7_256x256.lib", "fakeram7_2048x39.lib"]
+MACROS = [os.path.splitext(name)[0] for name in MACRO_LIBS]
+
+# Cells without logic that the layout adds: taps, fillers and decaps
+PHYSICAL_CELL = re.compile(r"^(TAPCELL|FILLER|DECAP)\w*_ASAP7_75t_[RLS]L?$")
+# Findings of the reference that a pass under golden_x: free does not cover by itself
+X_FINDINGS = ("x", "z", "undriven", "full_case", "parallel_case")
+
+
+def rtl_sources():
+    sources = []
+    with open(os.path.join(ROOT, "rtl", "stn_top.f")) as handle:
+        for line in handle:
+            line = line.split("//", 1)[0].strip()
+            if line and not line.startswith(("#", "+", "-")):
+                sources.append(os.path.join(ROOT, line))
+    return sources
+
+
+def quoted(items):
+    return "[" + ", ".join("'%s'" % item for item in items) + "]"
+
+
+def run(command, log):
+    with open(log, "w") as handle:
+        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+    if result.returncode != 0:
+        with open(log) as handle:
+            sys.stdout.write(handle.read()[-3000:])
+        raise SystemExit("%s failed (exit %d), see %s" % (command[0], result.returncode, log))
+
+
+# NETLIST
+def split_statements(text):
+    """Module text into statements ending in ';', with comments gone"""
+    text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
+    text = re.sub(r"//[^\n]*", " ", text)
+    return text.split(";")
+
+
+def top_ports(statements, top):
+    """Port names and widths of a module"""
+    ports = {}
+    inside = False
+    for statement in statements:
+        words = statement.split()
+        if not words:
+            continue
+        if words[0] == "module":
+            inside = words[1].split("(")[0] == top
+            continue
+        if words[0] == "endmodule" and inside:
+            break
+        if inside and words[0] in ("input", "output", "inout"):
+            match = re.match(r"\s*(input|output|inout)\s+(?:wire\s+)?(\[\s*(\d+)\s*:\s*(\d+)\s*\])?\s*(.*)", statement,
+                             re.S)
+            width = abs(int(match.group(3)) - int(match.group(4))) + 1 if match.group(2) else 1
+            for name in match.group(5).split(","):
+                ports[name.strip()] = (match.group(1), width)
+    return ports
+
+
+def clean_netlist(source, target):
+    """Copy the netlist without instances of physical-only cells; return what was dropped"""
+    dropped = {}
+    kept = []
+    with open(source) as handle:
+        text = handle.read()
+    for statement in text.split(";"):
+        words = statement.split(None, 1)
+        if words and PHYSICAL_CELL.match(words[0]):
+            dropped[words[0]] = dropped.get(words[0], 0) + 1
+            continue
+        kept.append(statement)
+    with open(target, "w") as handle:
+        handle.write(";".join(kept))
+    return dropped
+
+
+def check_ports(reference, netlist, top):
+    """The netlist must keep every port of the reference under its name and width"""
+    with open(reference) as handle:
+        golden = top_ports(split_statements(handle.read()), top)
+    with open(netlist) as handle:
+        candidate = top_ports(split_statements(handle.read()), top)
+    problems = []
+    for name, (direction, width) in sorted(golden.items()):
+        if name not in candidate:
+            problems.append("port %s (%s, %d bits) is missing from the netlist" % (name, direction, width))
+        elif candidate[name] != (direction, width):
+            problems.append("port %s is %s %d bits in the netlist, %s %d in the RTL"
+                            % (name, candidate[name][0], candidate[name][1], direction, width))
+    for name in sorted(set(candidate) - set(golden)):
+        problems.append("port %s of the netlist is not in the RTL" % name)
+    if not golden:
+        problems.append("module %s has no ports in the reference" % top)
+    return golden, problems
+
+
+def only_module(source, target, top):
+    """Copy one module of a netlist, for a check with the modules below it as boxes"""
+    with open(source) as handle:
+        text = handle.read()
+    match = re.search(r"^module\s+%s\b.*?^endmodule\b" % re.escape(top), text, flags=re.S | re.M)
+    if not match:
+        raise SystemExit("module %s is not in %s" % (top, source))
+    with open(target, "w") as handle:
+        handle.write(match.group(0) + "\n")
+
+
+# MAIN
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("netlist", help="synthesized or routed netlist of stn_top")
+    parser.add_argument("--name", default="default", help="folder under build/lec")
+    parser.add_argument("--param", action="append", default=[], help="build parameter NAME=VALUE")
+    parser.add_argument("--stages", help="stages folder of the synthesis run that made the netlist")
+    parser.add_argument("--top", default=TOP, help="module compared, stn_top or a unit kept whole")
+    parser.add_argument("--units-as-boxes", action="store_true",
+                        help="compare only the logic around the units, which stay boxes on both sides")
+    parser.add_argument("--wall", type=int, default=5400, help="time budget of the check, seconds")
+    parser.add_argument("--threads", type=int, default=os.cpu_count() or 1)
+    args = parser.parse_args()
+
+    netlist = os.path.realpath(args.netlist)
+    if not os.path.isfile(netlist):
+        raise SystemExit("no netlist at %s" % args.netlist)
+    for name in CELL_LIBS + MACRO_LIBS:
+        if not os.path.isfile(os.path.join(LIB_DIR, name)):
+            raise SystemExit("library %s is missing" % os.path.join(LIB_DIR, name))
+
+    # The checker refuses paths through symbolic links and inputs in its own folder
+    work = os.path.realpath(os.path.join(ROOT, "build", "lec", args.name))
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(os.path.join(work, "in"))
+    os.chdir(work)
+
+    # Reference at the same build parameters, macros as boxes
+    params = [word for pair in args.param for word in ("-G", pair)]
+    boxed = MACROS + (UNITS if args.units_as_boxes else [])
+    boxes = [word for macro in boxed for word in ("--blackbox", macro)]
+    run(["gatesyn", "ref", "--top", args.top] + boxes + params + ["-I", os.path.join(ROOT, "rtl", "include"),
+        "-o", "in/ref.v", "--findings", "in/ref.findings"] + rtl_sources() +
+        [os.path.join(ROOT, "tools", "macro_ports.v")], "ref.log")
+    findings = {}
+    with open("in/ref.findings") as handle:
+        for line in handle:
+            words = line.split(None, 1)
+            if words:
+                findings.setdefault(words[0], []).append(line.strip())
+    if "stop" in findings:
+        raise SystemExit("the reference was not written: %s" % findings["stop"][0])
+
+    # Netlist without taps, fillers and decaps; ports as the RTL has them
+    dropped = clean_netlist(netlist, "in/net.v")
+    if args.units_as_boxes:
+        only_module("in/net.v", "in/net.v", args.top)
+    golden_ports, problems = check_ports("in/ref.v", "in/net.v", args.top)
+    if problems:
+        for problem in problems:
+            print(problem)
+        raise SystemExit("the netlist's ports differ from the RTL's")
+    if args.stages:
+        if not os.path.isfile(os.path.join(args.stages, "ladder.txt")):
+            raise SystemExit("no ladder.txt in %s" % args.stages)
+        shutil.copytree(os.path.realpath(args.stages), "in/st", copy_function=os.link)
+
+    # The macros come from their Liberty models in both designs, as pin-level boxes. A box
+    # file that also defines them is refused, so it is read only where the units are boxes
+    # and the macros' Liberty files are left out.
+    if args.units_as_boxes:
+        libraries = [os.path.join(LIB_DIR, name) for name in CELL_LIBS]
+        inputs = "  - ['in/ref.v', 'in/ref.v.boxes']\n  - ['in/net.v', 'in/ref.v.boxes']\n"
+    else:
+        libraries = [os.path.join(LIB_DIR, name) for name in CELL_LIBS + MACRO_LIBS]
+        inputs = "  - ['in/ref.v']\n  - ['in/net.v']\n"
+    with open("job.yaml", "w") as handle:
+        handle.write("input_paths:\n" + inputs)
+        handle.write("verilog_design1_top: '%s'\nverilog_design2_top: '%s'\n" % (args.top, args.top))
+        handle.write("liberty_files: %s\n" % quoted(libraries))
+        handle.write("mode: replace\ngolden_x: free\ncoarse_cells: true\nclock: ['clk']\n")
+        if args.stages:
+            handle.write("hints: ['in/st']\n")
+        handle.write("report_json: report.json\nlog_file: check.log\n")
+        handle.write("budget_wall_s: %d\nthreads: %d\n" % (args.wall, args.threads))
+
+    start = time.time()
+    try:
+        result = subprocess.run(["eqcheck", "--config", "job.yaml"], stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True, timeout=args.wall + 600)
+        code, output = result.returncode, result.stdout
+    except subprocess.TimeoutExpired as error:
+        code, output = None, (error.stdout or b"").decode(errors="replace")
+    seconds = time.time() - start
+    with open("run.log", "w") as handle:
+        handle.write(output)
+    verdict = [line.split("Verdict:", 1)[1].strip() for line in output.splitlines() if "Verdict:" in line]
+
+    # Summary
+    counts = {}
+    if os.path.isfile("report.json"):
+        with open("report.json") as handle:
+            try:
+                counts = json.load(handle).get("counted", {})
+            except ValueError:
+                counts = {}
+    lines = ["netlist            %s" % netlist,
+             "module             %s%s" % (args.top, ", units as boxes" if args.units_as_boxes else ""),
+             "parameters         %s" % (" ".join(args.param) or "default build"),
+             "hints              %s" % (args.stages or "none"),
+             "ports compared     %d" % len(golden_ports),
+             "outputs compared   %s" % counts.get("outputs_compared", "unknown"),
+             "macro pins         %s" % counts.get("box_pins_compared", "unknown"),
+             "cells dropped      %s" % (", ".join("%s %d" % item for item in sorted(dropped.items())) or "none"),
+             "reference findings %s" % (", ".join("%s %d" % (kind, len(findings[kind]))
+                                                  for kind in X_FINDINGS if kind in findings) or "none"),
+             "time (s)           %.0f" % seconds,
+             "exit               %s" % ("time-out" if code is None else code),
+             "verdict            %s" % (verdict[-1] if verdict else "none")]
+    with open("summary.txt", "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    if code != 0:
+        print("FAIL: equivalence not proved, see %s" % os.path.join(work, "check.log"))
+        return 1
+    print("PASS: the netlist is equivalent to the RTL")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
