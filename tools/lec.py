@@ -64,13 +64,15 @@ def top_ports(statements, top):
     inside = False
     for statement in statements:
         words = statement.split()
+        if words and words[0] == "endmodule":
+            if inside:
+                break
+            words = words[1:]
         if not words:
             continue
         if words[0] == "module":
             inside = words[1].split("(")[0] == top
             continue
-        if words[0] == "endmodule" and inside:
-            break
         if inside and words[0] in ("input", "output", "inout"):
             match = re.match(r"\s*(input|output|inout)\s+(?:wire\s+)?(\[\s*(\d+)\s*:\s*(\d+)\s*\])?\s*(.*)", statement,
                              re.S)
@@ -230,7 +232,7 @@ def main():
              "hints              %s" % (args.stages or "none"),
              "ports compared     %d" % len(golden_ports),
              "outputs compared   %s" % counts.get("outputs_compared", "unknown"),
-             "macro pins         %s" % counts.get("box_pins_compared", "unknown"),
+             "box pins           %s" % counts.get("box_pins_compared", "unknown"),
              "cells dropped      %s" % (", ".join("%s %d" % item for item in sorted(dropped.items())) or "none"),
              "reference findings %s" % (", ".join("%s %d" % (kind, len(findings[kind]))
                                                   for kind in X_FINDINGS if kind in findings) or "none"),
