@@ -34,9 +34,10 @@ LEC_BUILD   ?= default
 LEC_STAGES  ?= $(BUILD)/syn/stages
 LEC_NAME    ?= syn
 LEC_WALL    ?= 5400
+LEC_MODE    ?= replace
 
 lec:
-	$(PYTHON) tools/lec.py $(LEC_NETLIST) --name $(LEC_NAME) --wall $(LEC_WALL) \
+	$(PYTHON) tools/lec.py $(LEC_NETLIST) --name $(LEC_NAME) --mode $(LEC_MODE) --wall $(LEC_WALL) \
 	  $(foreach p,$(P_$(LEC_BUILD)),--param $(p)) $(if $(LEC_STAGES),--stages $(LEC_STAGES))
 
 # syn-build: synth.tcl at the parameters of the shipped build SYN_BUILD, into build/syn-SYN_BUILD
@@ -62,10 +63,10 @@ syn-units:
 
 lec-units:
 	@failed=""; for unit in $(LEC_UNITS); do \
-	  $(PYTHON) tools/lec.py $(BUILD)/syn-units/stn_top.v --name units/$$unit --top $$unit --wall $(LEC_WALL) \
+	  $(PYTHON) tools/lec.py $(BUILD)/syn-units/stn_top.v --name units/$$unit --top $$unit --mode $(LEC_MODE) --wall $(LEC_WALL) \
 	    || failed="$$failed $$unit"; \
 	done; \
-	$(PYTHON) tools/lec.py $(BUILD)/syn-units/stn_top.v --name units/stn_top --units-as-boxes --wall $(LEC_WALL) \
+	$(PYTHON) tools/lec.py $(BUILD)/syn-units/stn_top.v --name units/stn_top --units-as-boxes --mode $(LEC_MODE) --wall $(LEC_WALL) \
 	  || failed="$$failed stn_top"; \
 	if [ -n "$$failed" ]; then echo "lec-units: not proved:$$failed"; exit 1; fi
 

@@ -140,6 +140,8 @@ def main():
     parser.add_argument("--top", default=TOP, help="module compared, stn_top or a unit kept whole")
     parser.add_argument("--units-as-boxes", action="store_true",
                         help="compare only the logic around the units, which stay boxes on both sides")
+    parser.add_argument("--mode", choices=["replace", "reset"], default="replace",
+                        help="replace: from any power-up state; reset: both designs from rst_n low for a clock")
     parser.add_argument("--wall", type=int, default=5400, help="time budget of the check, seconds")
     parser.add_argument("--threads", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
@@ -200,7 +202,10 @@ def main():
         handle.write("input_paths:\n" + inputs)
         handle.write("verilog_design1_top: '%s'\nverilog_design2_top: '%s'\n" % (args.top, args.top))
         handle.write("liberty_files: %s\n" % quoted(libraries))
-        handle.write("mode: replace\ngolden_x: free\ncoarse_cells: true\nclock: ['clk']\n")
+        handle.write("mode: %s\n" % args.mode)
+        if args.mode == "reset":
+            handle.write("reset: {rst_n: 0}\nreset_cycles: 1\n")
+        handle.write("golden_x: free\ncoarse_cells: true\nclock: ['clk']\n")
         if args.stages:
             handle.write("hints: ['in/st']\n")
         handle.write("report_json: report.json\nlog_file: check.log\n")
@@ -229,6 +234,7 @@ def main():
     lines = ["netlist            %s" % netlist,
              "module             %s%s" % (args.top, ", units as boxes" if args.units_as_boxes else ""),
              "parameters         %s" % (" ".join(args.param) or "default build"),
+             "mode               %s" % args.mode,
              "hints              %s" % (args.stages or "none"),
              "ports compared     %d" % len(golden_ports),
              "outputs compared   %s" % counts.get("outputs_compared", "unknown"),
