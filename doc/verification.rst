@@ -382,6 +382,7 @@ Option           Meaning
 ``--keep``       keep the case folders of passing tests
 ``--seed N``     simulator seed (default 1)
 ``--rtl FILE``   file list of the design (default rtl/stn_top.f)
+``--tb FILE``    file list of the top-level testbench (default dv/tb/tb.f)
 ``--cases DIR``  folder for the case folders (default build/cases)
 ``PATTERN``      run only tests whose name contains or matches a pattern
 ================ ====================================================================
@@ -630,3 +631,120 @@ is discarded) and the REF_BASE0_HI and REF_BASE1_HI registers at
 ``ADDR_WIDTH`` 32. A frame granted while the output is backpressured, a
 discard with the source idle for a cycle, and accesses of both HI registers
 in a top-level ``ADDR_WIDTH`` 40 build would close them.
+
+Gate level and equivalence
+--------------------------
+
+A netlist of stn_top is checked in three ways: the equivalence checker proves
+it equal to the RTL at the same build parameters, the simulator runs
+smoke_small on it, and a second run of that test checks that no control
+output is unknown after reset. The netlist is simulated in four states with
+every flop unknown at time 0, with the ASAP7 cell models and without timing
+(specify blocks off), and the fakeram macros use the models of dv/macros.
+
+Equivalence
+~~~~~~~~~~~
+
+``make lec`` compares ``LEC_NETLIST`` (the synthesized default build by
+default) with the RTL at the parameters of the shipped build ``LEC_BUILD``.
+The reference is written from the RTL by the synthesis tool, with the fakeram
+macros as boxes. The netlist is copied without tap, filler and decap cells,
+and its ports must match the RTL's by name, direction and width, so a netlist
+with renamed or split ports fails before the proof starts. The macros are
+compared at their pins.
+
+The claim is that every power-up state of the netlist behaves as some
+power-up state of the RTL, cycle by cycle at every output, with registers
+free to be merged, duplicated or inverted. An unknown value of the RTL may be
+either value, and the netlist must agree for both. ``LEC_MODE=reset`` instead holds ``rst_n`` low for a clock in both designs
+and compares from there. Only a proof passes. A
+difference, an undecided run or a run past its time budget
+(``LEC_WALL``, 5,400 s by default) fails the target. The synthesis run writes
+its inner stages beside the netlist, and the check reads them as hints. A
+routed netlist is checked with the stages of the synthesis run that produced
+it.
+
+Where one proof of the whole netlist is too slow, ``make syn-units`` builds
+the default build with its eight units kept whole (their ports as in the
+RTL), and ``make lec-units`` proves each unit on its own and then the logic
+around them with the units as boxes on both sides. This proves that
+netlist, which is a different netlist from that of ``make synth``.
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+``make gls`` runs smoke_small through the test runner with the netlist's file
+list and the testbench list dv/gls/tb_gates.f. The testbench is the top-level
+one with ``STN_GATE_LEVEL`` defined, which instantiates stn_top without
+parameters. The unit checkers and the vector monitor bind into RTL modules
+and are left out. The port checker stn_top_chk is bound to tb_top instead,
+whose nets carry the port names. The scoreboard compares every output beat,
+and the memory check compares the final reference buffers, against the
+reference model as in the RTL tests.
+
+X start
+~~~~~~~
+
+``make xstart`` runs the same test with dv/gls/stn_xstart_chk.sv bound to
+tb_top. From the first rising edge after ``rst_n`` rises to the end of the
+test, an assertion per output fails on any x or z in the value sampled before
+the edge. The checked outputs are ``s_axis_tready``, ``m_axis_tvalid``,
+``m_axis_tuser``, ``m_axis_tlast``, ``pready``, ``pslverr``,
+``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_awvalid``, ``m_axi_wvalid``,
+``m_axi_wlast``, ``m_axi_bready``, ``irq_frame_done`` and ``irq_error``. The
+checker prints the number of checked cycles at the end, and the target fails
+if that line is missing or the count is zero.
+
+Results
+~~~~~~~
+
+Run on the default build. The synthesized netlist has 361,151 cells and 57
+fakeram macros. With the units kept whole it has 362,715 cells.
+
+=============================== ======================================== ===================
+Check                           Result                                   Measured by
+=============================== ======================================== ===================
+smoke_small on the netlist      passed: 768 output beats and 192         ``make gls``
+                                memory beats compared, no mismatch, 20 s
+control outputs known after     failed: ``m_axis_tuser``,                ``make xstart``
+reset                           ``m_axis_tlast`` and ``m_axi_wlast``
+                                unknown (1,340 of 33,320 samples)
+whole synthesized netlist       not proved: undecided (exit 2) after     ``make lec``
+                                3,293 s, 8.5 GB, 4,849 registers
+                                without a partner
+same, compared from reset       not proved: undecided (exit 2), budget   ``make lec``
+                                of 2,700 s used up                       (``LEC_MODE=reset``)
+stn_snr                         not proved: no answer after 35 minutes   ``make lec-units``
+                                when stopped
+stn_ingress                     proved, 10 s                             ``make lec-units``
+stn_regs                        proved, 59 s                             ``make lec-units``
+stn_refrd                       proved, 20 s                             ``make lec-units``
+stn_wr                          proved, 116 s                            ``make lec-units``
+stn_me                          proved, 148 s                            ``make lec-units``
+stn_band                        proved, 329 s                            ``make lec-units``
+stn_tnr                         proved, 565 s                            ``make lec-units``
+logic around the units          proved, 5 s (8 boxes, 13,493 box pins)   ``make lec-units``
+=============================== ======================================== ===================
+
+The times are wall-clock times on a shared machine with eight cores under a
+load of 30 to 45. The proofs were run one at a time with the job settings of
+``make lec`` and ``make lec-units`` (the whole netlist with a budget of
+3,600 s), on the netlists of ``make synth`` and ``make syn-units``. Neither
+target was run as one call. The whole netlist is therefore not proved
+equivalent, and of the netlist with its units kept whole every part but
+stn_snr is. stn_snr holds 528 products per clock, and its job runs without
+hints because the stages of ``make syn-units`` are of the whole design. The
+routed netlist has not been checked.
+
+The X-start failure is a property of the RTL, not of synthesis. The RTL run
+in four states from X with the same checker shows the same three outputs
+unknown, with the same 1,340 samples. ``m_axis_tuser`` and ``m_axis_tlast``
+are read from the head entry of the output FIFO of stn_tnr, whose storage has
+no reset, and stay unknown until that entry is first written (the first 426
+checked cycles of smoke_small). ``m_axi_wlast`` compares the beat count with
+the head of the burst length FIFO ``u_wlen`` of stn_wr, which has no reset
+either (the first 488 cycles). The shortest case is a reset alone: with
+``rst_n`` low for four cycles and every input idle, the three outputs are x
+at the first rising edge after ``rst_n`` rises, while ``m_axis_tvalid`` and
+``m_axi_wvalid`` are low. The interface specification requires only the
+valid, ready and interrupt outputs to be low in reset.
