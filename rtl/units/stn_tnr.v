@@ -200,9 +200,11 @@ module stn_tnr #(
         .level(out_level)
     );
 
+    // The FIFO storage has no reset, so the framing bits are forced low while no
+    // beat is offered. That keeps every control output known from reset.
     assign m_axis_tdata = head_word[BEAT_W-1:0];
-    assign m_axis_tuser = head_word[BEAT_W];
-    assign m_axis_tlast = head_word[BEAT_W+1];
+    assign m_axis_tuser = m_axis_tvalid && head_word[BEAT_W];
+    assign m_axis_tlast = m_axis_tvalid && head_word[BEAT_W+1];
     wire head_eof = head_word[BEAT_W+2];
     wire head_ctx = head_word[BEAT_W+3];
 

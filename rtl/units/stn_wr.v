@@ -362,7 +362,7 @@ module stn_wr #(
 
     assign m_axi_wvalid = w_go;
     assign m_axi_wdata  = wq_out;
-    assign m_axi_wlast  = w_last;
+    assign m_axi_wlast  = w_go && w_last;  // burst lengths sit in unreset storage
     assign m_axi_wstrb  = {AXI_BYTES{1'b1}};
     assign wq_ready     = w_take;
 
