@@ -101,6 +101,8 @@ syn-build:
 # syn-units, lec-units: the default build synthesized with its units kept whole, then each unit
 # and the logic around them proved on their own, for netlists too large for one proof
 LEC_UNITS ?= stn_regs stn_ingress stn_band stn_me stn_snr stn_tnr stn_wr stn_refrd
+LEC_UNITS_NETLIST ?= $(BUILD)/syn-units/stn_top.v
+LEC_UNITS_NAME    ?= units
 
 syn-units:
 	@mkdir -p $(BUILD)/syn-units
@@ -111,10 +113,10 @@ syn-units:
 
 lec-units:
 	@failed=""; for unit in $(LEC_UNITS); do \
-	  $(PYTHON) tools/lec.py $(BUILD)/syn-units/stn_top.v --name units/$$unit --top $$unit --mode $(LEC_MODE) --wall $(LEC_WALL) \
+	  $(PYTHON) tools/lec.py $(LEC_UNITS_NETLIST) --name $(LEC_UNITS_NAME)/$$unit --top $$unit --mode $(LEC_MODE) --wall $(LEC_WALL) \
 	    || failed="$$failed $$unit"; \
 	done; \
-	$(PYTHON) tools/lec.py $(BUILD)/syn-units/stn_top.v --name units/stn_top --units-as-boxes --mode $(LEC_MODE) --wall $(LEC_WALL) \
+	$(PYTHON) tools/lec.py $(LEC_UNITS_NETLIST) --name $(LEC_UNITS_NAME)/stn_top --units-as-boxes --mode $(LEC_MODE) --wall $(LEC_WALL) \
 	  || failed="$$failed stn_top"; \
 	if [ -n "$$failed" ]; then echo "lec-units: not proved:$$failed"; exit 1; fi
 
