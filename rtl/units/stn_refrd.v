@@ -58,6 +58,8 @@ module stn_refrd #(
     localparam INFO_W = 1 + STRIDE_W + NE_W + LASTG_W;
     localparam INFO_LW = $clog2(INFO_DEPTH + 1);
     localparam SPEC_ROWS = 2 * RPROXY_ROWS;
+    localparam SLICE_DEPTH = 2;  // full rate with a registered rready
+    localparam SLICE_W = AXI_DW + 3;  // rlast, rresp, rdata
     localparam ROW_IDLE = 1'b0;
     localparam ROW_QUERY = 1'b1;
 
@@ -317,8 +319,42 @@ module stn_refrd #(
         .level    (info_level)
     );
 
+    // READ DATA SLICE
+    // Every R input stops in the slice, so no port bit fans out into the unpack logic.
+    // The empty slice shows ready, so rready is held low through reset.
+    wire beat_valid;
+    wire beat_ready;
+    wire [SLICE_W-1:0] beat_word;
+    wire slice_in_ready;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [1:0] slice_level;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    stn_fifo #(
+        .DATA_W(SLICE_W),
+        .DEPTH (SLICE_DEPTH)
+    ) u_rslice (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (m_axi_rvalid && rst_n),
+        .in_ready (slice_in_ready),
+        .in_data  ({m_axi_rlast, m_axi_rresp, m_axi_rdata}),
+        .out_valid(beat_valid),
+        .out_ready(beat_ready),
+        .out_data (beat_word),
+        .level    (slice_level)
+    );
+
+    assign m_axi_rready = rst_n && slice_in_ready;
+
+    wire beat_last = beat_word[AXI_DW+2];
+    wire [1:0] beat_resp = beat_word[AXI_DW+:2];
+    wire [AXI_DW-1:0] beat_data = beat_word[0+:AXI_DW];
+
     // BURSTS
-    wire read_done = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+    // A burst's credit returns when its last beat leaves the slice, which is never
+    // earlier than at the port, so the port sees at most MAX_READS bursts open.
+    wire read_done = beat_valid && beat_ready && beat_last;
 
     stn_refrd_ar #(
         .MAX_READS (MAX_READS),
@@ -356,10 +392,10 @@ module stn_refrd #(
         .info_beats     (info_out[NE_W+LASTG_W+:STRIDE_W]),
         .info_ne_last   (info_out[LASTG_W+:NE_W]),
         .info_lastg     (info_out[0+:LASTG_W]),
-        .m_axi_rvalid   (m_axi_rvalid),
-        .m_axi_rready   (m_axi_rready),
-        .m_axi_rdata    (m_axi_rdata),
-        .m_axi_rresp    (m_axi_rresp),
+        .m_axi_rvalid   (beat_valid),
+        .m_axi_rready   (beat_ready),
+        .m_axi_rdata    (beat_data),
+        .m_axi_rresp    (beat_resp),
         .rd_fill_valid  (rd_fill_valid),
         .band_fill_ready(band_fill_ready),
         .rd_fill_data   (rd_fill_data),

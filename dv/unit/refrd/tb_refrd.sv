@@ -179,6 +179,8 @@ module tb_refrd #(
     int rq_off[$];
     int rq_len[$];
     int r_beat = 0;
+    longint slice_rows[$];                   // (job, row) of every beat held in the read data slice
+    bit slice_errs[$];                       // and whether it was an error beat
 
     // fill cursor
     int fl_job = 0;
@@ -187,7 +189,7 @@ module tb_refrd #(
     int n_entries = 0;
     int filled_rows = 0;
     int fill_row_job[$];                     // job of every filled row since the flush
-    int row_beats_in[longint];               // read beats taken for (job, row)
+    int row_beats_in[longint];               // read beats passed to the unpack stage for (job, row)
     bit fill_due = 1'b0;                     // a whole entry was held with the band ready
     int n_fill_due = 0;
 
@@ -449,13 +451,28 @@ module tb_refrd #(
             end
 
             // FILL RATE
-            // With the band ready, an entry whose bits have all arrived goes out in the next clock.
+            // With the band ready, an entry whose bits have all reached the unpack stage goes out
+            // in the next clock. Beats reach it through the read data slice.
             if (fill_due && rd_fill_valid !== 1'b1) begin
                 fail($sformatf("fill idle for a clock with a whole entry of job %0d row %0d held and the band ready",
                                fl_job, fl_row));
             end
             fill_due = (band_fill_ready === 1'b1) && !regs_flush && (entries_held() > 0);
             if (fill_due) n_fill_due++;
+
+            // READ DATA SLICE
+            // A beat taken at the port is offered to the unpack stage from the next clock on.
+            if (dut.beat_valid !== (slice_rows.size() > 0)) begin
+                fail($sformatf("read data slice shows valid %b with %0d beats taken at the port and not passed on",
+                               dut.beat_valid, slice_rows.size()));
+            end
+            if (dut.beat_valid === 1'b1 && dut.beat_ready === 1'b1 && slice_rows.size() > 0) begin
+                longint k;
+                k = slice_rows.pop_front();
+                if (row_beats_in.exists(k)) row_beats_in[k]++;
+                else row_beats_in[k] = 1;
+                if (slice_errs.pop_front()) last_err_cycle = cycle;
+            end
 
             // R
             r_acc_evt = m_axi_rvalid && m_axi_rready;
@@ -469,10 +486,9 @@ module tb_refrd #(
                         n_err_beats++;
                         if (!burst_err) n_err_bursts++;
                         burst_err = 1'b1;
-                        last_err_cycle = cycle;
                     end
-                    if (row_beats_in.exists(key2(rq_job[0], rq_row[0]))) row_beats_in[key2(rq_job[0], rq_row[0])]++;
-                    else row_beats_in[key2(rq_job[0], rq_row[0])] = 1;
+                    slice_rows.push_back(key2(rq_job[0], rq_row[0]));
+                    slice_errs.push_back(m_axi_rresp != RESP_OKAY);
                     r_beat++;
                     if (r_beat == rq_len[0]) begin
                         void'(rq_job.pop_front());
