@@ -273,8 +273,10 @@ arrived never leaves a read waiting on the R channel, and ``rd_busy`` falls.
 Before a row's first burst the row's bad bit is read. The row is poisoned if
 the bit is set or any of its beats returns an error, and the poison travels
 with the row's last entry. A row's bursts are at most 16 beats and are split
-at 4 KB boundaries. At most MAX_READS bursts are outstanding, and the unpack
-stage turns beats into ring entries of E pixels.
+at 4 KB boundaries. At most MAX_READS bursts are outstanding. Every R beat is
+registered in a two-entry slice at the unit boundary, which adds a clock to the
+read latency, and the unpack stage then turns the beats into ring entries of E
+pixels.
 
 Unit interfaces
 ---------------

@@ -19,7 +19,8 @@ Module               Contents
                      and W channels, response handling, buffer status
 ``stn_wr_pack``      row packer, burst splitter, row flag requests
 ``stn_wr_badmap``    bad-row RAM with its arbiter
-``stn_refrd``        job capture and queue, row start, bad-bit query, row queues
+``stn_refrd``        job capture and queue, row start, bad-bit query, row queues,
+                     read data slice
 ``stn_refrd_ar``     burst splitter, read address register, read credits
 ``stn_refrd_unpack`` read beats into ring entries, poison, ``rd_err``
 ==================== =============================================================
@@ -36,6 +37,7 @@ responses         WR_OUTSTANDING (8)           error bit of each B response
 jobs              4                            one per frame start, three at most in use
 row commands      2                            row address and stride
 rows in flight    MAX_READS                    bad bit, stride, entry count, last group
+read data slice   2 beats                      ``rdata``, ``rresp`` and ``rlast`` of R beats
 ================= ============================ ===========================================
 
 Writeback
@@ -159,8 +161,25 @@ Bursts
 The splitter takes one row command at a time and cuts the row greedily. Every
 burst is min(16, beats left in the row, beats left in the 4 KB page) long. It is
 loaded into the AR register when fewer than MAX_READS bursts are open, counting
-from that load until the burst's last R beat. Bursts of one row and of the next
-follow back to back, one per clock, as long as the credit allows.
+from that load until the burst's last R beat leaves the read data slice. That is
+at least a clock after the beat was accepted at the port, so the port never sees
+more than MAX_READS bursts open. Bursts of one row and of the next follow back to
+back, one per clock, as long as the credit allows.
+
+Read data slice
+~~~~~~~~~~~~~~~
+
+Every R input goes into a two-entry ``stn_fifo`` at the unit boundary, and the
+unpack stage and the credit count take their beats from its head. A beat
+reaches the unpack stage one clock after the port accepted it at the earliest.
+We use the slice because the unpack stage shifts a beat into a 12E + 128 bit
+accumulator, so a bit taken straight from the port would fan out to hundreds of
+flops through the error and insert multiplexers.
+
+``rready`` is the FIFO's ``in_ready``, decoded from its level register, and is
+held low in reset, when the empty FIFO would otherwise show ready. Two entries
+keep one beat per clock with a registered ``rready``, which falls only when the
+unpack stage leaves a beat in the slice for a clock while the next one arrives.
 
 Unpack
 ~~~~~~
@@ -173,10 +192,10 @@ masked to zero, and the padding bits of the last beat are dropped. That entry
 carries ``rd_fill_eol`` and ``rd_fill_poison``, the OR of the row's bad bit and
 any error beat of the row. ``rd_err`` pulses once per error beat.
 
-``rready`` is low only when the accumulator has no room for a beat, which
-happens when ``band_fill_ready`` holds the entry register. At P = 2 an entry is
-96 bits, so the unpack itself takes at most 0.75 beats per clock, four times the
-0.19 beats per clock that 2 pixels per clock need.
+The unpack stage refuses a beat only when the accumulator has no room for it,
+which happens when ``band_fill_ready`` holds the entry register. At P = 2 an
+entry is 96 bits, so the unpack itself takes at most 0.75 beats per clock, four
+times the 0.19 beats per clock that 2 pixels per clock need.
 
 ``rd_busy`` is high while a query is open, while the rows-in-flight queue is not
 empty, or while the last entry of a row waits in the entry register. A flush
@@ -209,6 +228,9 @@ covers the gaps. With 8 bursts awaiting responses, 16-beat bursts cover a
 response latency of about 340 clocks.
 
 The fetch needs the same 0.375 beats per clock. With MAX_READS = 8 and 16-beat
-bursts, 128 beats cover 340 clocks of read latency. Bursts never cross a row
-end, so narrow rows give shorter bursts and the latency covered by MAX_READS
-shrinks in proportion. A 64-pixel row is a single 6-beat burst, for example.
+bursts, 128 beats cover 340 clocks from a burst's AR load to its last beat
+leaving the read data slice. At 300 clocks of memory latency that span is about
+320 clocks (the AR register, the latency, 16 beats and the slice), so the
+budget still holds. Bursts never cross a row end, so narrow rows give shorter
+bursts and the latency covered by MAX_READS shrinks in proportion. A 64-pixel
+row is a single 6-beat burst, for example.
