@@ -33,7 +33,11 @@ PNR_LAYOUT      ?= default
 PNR_P_default   :=
 PNR_P_ppc2      := PIXELS_PER_CLOCK=2
 PNR_P_ppc2_w512 := PIXELS_PER_CLOCK=2 MAX_WIDTH=512
+PNR_P_units     :=
 PNR_PARAMS      ?= $(PNR_P_$(PNR_LAYOUT))
+# Units kept whole through synthesis and layout, for the unit-by-unit equivalence proof
+PNR_K_units     := stn_regs stn_ingress stn_band stn_me stn_snr stn_tnr stn_wr stn_refrd
+PNR_KEEP        ?= $(PNR_K_$(PNR_LAYOUT))
 PNR_CHECKS      ?=
 PNR_DIR         := $(BUILD)/pnr/$(PNR_LAYOUT)
 PNR_WORK        := $(PNR_DIR)/flow
@@ -51,7 +55,7 @@ pnr-synth:
 	@echo "synthesis of layout $(PNR_LAYOUT): $(if $(PNR_PARAMS),$(PNR_PARAMS),default build)"
 	@echo "$(PNR_PARAMS)" > $(PNR_DIR)/params.txt
 	STN_ROOT=$(ROOT) STN_OUT=$(PNR_DIR)/syn STN_THREADS=$$(nproc) STN_PARAMS="$(PNR_PARAMS)" \
-	  STN_LIBS="$(ASAP7_SLOW) $(ASAP7_MACROS)" \
+	  STN_KEEP="$(PNR_KEEP)" STN_LIBS="$(ASAP7_SLOW) $(ASAP7_MACROS)" \
 	  gatesyn tools/synth.tcl > $(PNR_DIR)/syn/synth.log 2>&1 || (tail -40 $(PNR_DIR)/syn/synth.log; exit 1)
 	@$(PYTHON) tools/syn_report.py $(PNR_DIR)/syn
 
@@ -59,7 +63,7 @@ pnr-synth:
 layout: pnr-synth
 	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
 	@echo "layout $(PNR_LAYOUT): flow log in $(PNR_DIR)/flow.log"
-	cd $(PNR_WORK) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+	cd $(PNR_WORK) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL STN_LAYOUT_KEEP="$(PNR_KEEP)" \
 	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_WORK) \
 	  FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$$(nproc) \
 	  SYNTH_NETLIST_FILES=$(PNR_DIR)/syn/stn_top.v finish > $(PNR_DIR)/flow.log 2>&1 \
