@@ -33,5 +33,12 @@ export PLACE_DENSITY     ?= 0.60
 # so the repair aims 25 ps past zero.
 export HOLD_SLACK_MARGIN = 25
 
+# HIERARCHY
+# A layout whose units were kept whole in synthesis is linked with its
+# hierarchy, so its routed netlist can be proved unit by unit.
+ifneq ($(strip $(STN_LAYOUT_KEEP)),)
+export OPENROAD_HIERARCHICAL = 1
+endif
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl
