@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 import argparse
-import importlib.util
 import json
 import os
 import sys
@@ -10,9 +9,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import stn_model as m  # noqa: E402
-from scenario import TIMED_EVENTS, Scenario  # noqa: E402
-
-CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+from scenario import CASE_DIR, TIMED_EVENTS, Scenario, load_module  # noqa: E402
 
 
 def scenario_path(name):
@@ -33,10 +30,7 @@ def load_scenario(name):
         with open(path) as handle:
             build_from_json(scenario, json.load(handle))
     else:
-        spec = importlib.util.spec_from_file_location("case_" + case, path)
-        module = importlib.util.module_from_spec(spec)
-        spec.loader.exec_module(module)
-        module.build(scenario)
+        load_module(path).build(scenario)
     if not scenario.events or scenario.events[-1][0] != "E":
         scenario.end()
     return scenario

@@ -1,8 +1,12 @@
+import importlib.util
+import os
 import zlib
 
 import numpy as np
 
 import stn_model as m
+
+CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 
 DEFAULT_PLUSARGS = {
     "rd_lat_min": 50, "rd_lat_max": 300, "wr_stall_pct": 30, "aw_stall_pct": 0,
@@ -305,3 +309,17 @@ class Scenario:
         if base is None:
             base = self.setup["base%d" % buffer]
         return base + 16 * (m.stride_beats(width) * row + beat)
+
+
+# CASE FILES
+def load_module(path):
+    name = "case_" + os.path.splitext(os.path.basename(path))[0]
+    spec = importlib.util.spec_from_file_location(name, path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def load_case(name):
+    """A scenario of dv/tests/cases, for a case that builds on it"""
+    return load_module(os.path.join(CASE_DIR, name + ".py"))
