@@ -11,43 +11,17 @@ import subprocess
 import sys
 import time
 
-ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from eq_common import CELL_LIBS, LIB_DIR, MACRO_LIBS, MACROS, ROOT, quoted, rtl_sources, run  # noqa: E402
+
 TOP = "stn_top"
 UNITS = ["stn_regs", "stn_ingress", "stn_band", "stn_me", "stn_snr", "stn_tnr", "stn_wr", "stn_refrd"]
-LIB_DIR = os.path.join(os.environ.get("FLOW_HOME", "/opt/orfs/flow"), "platforms", "asap7", "lib", "NLDM")
-CELL_LIBS = ["asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz", "asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz",
-             "asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz", "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib",
-             "asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"]
-MACRO_LIBS = ["fakeram7_64x256.lib", "fakeram7_256x256.lib", "fakeram7_2048x39.lib"]
-MACROS = [os.path.splitext(name)[0] for name in MACRO_LIBS]
 
 # Cells without logic that the layout adds: taps, fillers and decaps
 PHYSICAL_CELL = re.compile(r"^(TAPCELL|FILLER|DECAP)\w*_ASAP7_75t_[RLS]L?$")
 # Findings of the reference that a pass under golden_x: free does not cover by itself
 X_FINDINGS = ("x", "z", "undriven", "full_case", "parallel_case")
 
-
-def rtl_sources():
-    sources = []
-    with open(os.path.join(ROOT, "rtl", "stn_top.f")) as handle:
-        for line in handle:
-            line = line.split("//", 1)[0].strip()
-            if line and not line.startswith(("#", "+", "-")):
-                sources.append(os.path.join(ROOT, line))
-    return sources
-
-
-def quoted(items):
-    return "[" + ", ".join("'%s'" % item for item in items) + "]"
-
-
-def run(command, log):
-    with open(log, "w") as handle:
-        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
-    if result.returncode != 0:
-        with open(log) as handle:
-            sys.stdout.write(handle.read()[-3000:])
-        raise SystemExit("%s failed (exit %d), see %s" % (command[0], result.returncode, log))
 
 
 # NETLIST

@@ -7,39 +7,11 @@ import shutil
 import subprocess
 import sys
 
-ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from eq_common import CELL_LIBS, LIB_DIR, MACRO_LIBS, MACROS, ROOT, quoted, rtl_sources, run  # noqa: E402
+
 sys.path.insert(0, os.path.join(ROOT, "dv", "mutants"))
 import run_mutants  # noqa: E402
-
-LIB_DIR = os.path.join(os.environ.get("FLOW_HOME", "/opt/orfs/flow"), "platforms", "asap7", "lib", "NLDM")
-CELL_LIBS = ["asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz", "asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz",
-             "asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz", "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib",
-             "asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"]
-MACRO_LIBS = ["fakeram7_64x256.lib", "fakeram7_256x256.lib", "fakeram7_2048x39.lib"]
-MACROS = [os.path.splitext(name)[0] for name in MACRO_LIBS]
-
-
-def rtl_sources():
-    sources = []
-    with open(os.path.join(ROOT, "rtl", "stn_top.f")) as handle:
-        for line in handle:
-            line = line.strip()
-            if line and not line.startswith(("#", "+", "//")):
-                sources.append(line)
-    return sources
-
-
-def quoted(items):
-    return "[" + ", ".join("'%s'" % item for item in items) + "]"
-
-
-def run(command, log):
-    with open(log, "w") as handle:
-        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
-    if result.returncode != 0:
-        with open(log) as handle:
-            sys.stdout.write(handle.read()[-3000:])
-        raise SystemExit("%s failed, see %s" % (command[0], log))
 
 
 def main():
@@ -56,7 +28,7 @@ def main():
     shutil.rmtree(work, ignore_errors=True)
 
     # Golden and candidate trees, the candidate with the mutant applied
-    sources = rtl_sources() + args.extra
+    sources = rtl_sources(absolute=False) + args.extra
     for side in ("golden", "candidate"):
         for path in sources:
             os.makedirs(os.path.dirname(os.path.join(work, "in", side, path)), exist_ok=True)
