@@ -121,7 +121,11 @@ def read_ports(netlist):
     top = re.search(r"^module stn_top\b", text, re.M)
     if not top:
         raise LayoutError(f"{netlist.name}: no module stn_top")
-    for match in re.finditer(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+);", text[top.end():], re.M):
+    # A netlist that keeps its units holds their modules too, so only stn_top's own text is read.
+    end = text.find("\nendmodule", top.end())
+    if end < 0:
+        raise LayoutError(f"{netlist.name}: stn_top has no endmodule")
+    for match in re.finditer(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+);", text[top.end():end], re.M):
         direction, name = match.group(1), match.group(4)
         if direction == "inout":
             raise LayoutError(f"{netlist.name}: inout port {name}")
@@ -211,7 +215,7 @@ def summarize(folder):
     times = stage_times(logs)
 
     port_faults = check_ports(ports, clocks, covered)
-    faults = list(port_faults)
+    faults = port_faults[:5] + ([f"{len(port_faults) - 5} more ports without a delay"] if len(port_faults) > 5 else [])
     if period != PERIOD_PS:
         faults.append(f"clock period {period} ps, not {PERIOD_PS:.0f}")
     if drc:
