@@ -27,9 +27,10 @@ synth:
 	@$(PYTHON) tools/syn_report.py $(BUILD)/syn
 
 # LAYOUT
-# PNR_LAYOUT picks a layout and its parameter overrides. Targets listed in PNR_CHECKS run on the
-# routed netlist after the layout, so each of them should also depend on layout.
-PNR_LAYOUT      ?= default
+# PNR_LAYOUT picks a layout and its parameter overrides. The sign-off layout is units, the default
+# build with its units kept whole, so its synthesized netlist can be proved against the RTL unit by
+# unit. Targets listed in PNR_CHECKS run on the layout's netlists after it.
+PNR_LAYOUT      ?= units
 PNR_P_default   :=
 PNR_P_ppc2      := PIXELS_PER_CLOCK=2
 PNR_P_ppc2_w512 := PIXELS_PER_CLOCK=2 MAX_WIDTH=512
@@ -38,7 +39,7 @@ PNR_PARAMS      ?= $(PNR_P_$(PNR_LAYOUT))
 # Units kept whole through synthesis and layout, for the unit-by-unit equivalence proof
 PNR_K_units     := stn_regs stn_ingress stn_band stn_me stn_snr stn_tnr stn_wr stn_refrd
 PNR_KEEP        ?= $(PNR_K_$(PNR_LAYOUT))
-PNR_CHECKS      ?=
+PNR_CHECKS      ?= pnr-lec-routed pnr-lec-rtl pnr-gls
 PNR_DIR         := $(BUILD)/pnr/$(PNR_LAYOUT)
 PNR_WORK        := $(PNR_DIR)/flow
 PNR_RESULTS     := $(PNR_WORK)/results/asap7/stn_top/base
@@ -46,9 +47,28 @@ PNR_CONFIG      := $(ROOT)/syn/layout/config.mk
 PNR_ROUTER      ?= /usr/local/bin/laypnr
 FLOW_HOME       ?= /opt/orfs/flow
 
-.PHONY: pnr pnr-synth layout layout-report
+.PHONY: pnr pnr-synth layout layout-report pnr-lec-routed pnr-lec-rtl pnr-gls
 
-pnr: layout $(PNR_CHECKS)
+pnr: layout
+	@failed=""; for check in $(PNR_CHECKS); do $(MAKE) --no-print-directory $$check || failed="$$failed $$check"; done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+
+# The routed netlist against the synthesized one it was laid out from
+pnr-lec-routed:
+	$(PYTHON) tools/lec.py $(PNR_DIR)/stn_top_routed.v --golden-netlist $(PNR_DIR)/syn/stn_top.v \
+	  --name $(PNR_LAYOUT)/routed --mode $(LEC_MODE) --wall $(LEC_WALL)
+
+# The synthesized netlist against the RTL: unit by unit where the units were kept, else whole
+pnr-lec-rtl:
+	$(if $(PNR_KEEP),$(MAKE) --no-print-directory lec-units LEC_UNITS="$(PNR_KEEP)" \
+	  LEC_UNITS_NETLIST=$(PNR_DIR)/syn/stn_top.v LEC_UNITS_NAME=$(PNR_LAYOUT)/units, \
+	  $(PYTHON) tools/lec.py $(PNR_DIR)/syn/stn_top.v --name $(PNR_LAYOUT)/synth --mode $(LEC_MODE) \
+	  --wall $(LEC_WALL) --stages $(PNR_DIR)/syn/stages $(foreach p,$(PNR_PARAMS),--param $(p)))
+
+# smoke_small and the X-start check on the routed netlist
+pnr-gls:
+	$(MAKE) --no-print-directory gls GLS_NETLIST=$(PNR_DIR)/stn_top_routed.v GLS_NAME=routed-$(PNR_LAYOUT)
+	$(MAKE) --no-print-directory xstart GLS_NETLIST=$(PNR_DIR)/stn_top_routed.v GLS_NAME=routed-$(PNR_LAYOUT)
 
 pnr-synth:
 	@rm -rf $(PNR_DIR)/syn && mkdir -p $(PNR_DIR)/syn

@@ -116,6 +116,8 @@ def main():
                         help="compare only the logic around the units, which stay boxes on both sides")
     parser.add_argument("--mode", choices=["replace", "reset"], default="replace",
                         help="replace: from any power-up state; reset: both designs from rst_n low for a clock")
+    parser.add_argument("--golden-netlist",
+                        help="take the reference from this netlist of the same build instead of the RTL")
     parser.add_argument("--wall", type=int, default=5400, help="time budget of the check, seconds")
     parser.add_argument("--threads", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
@@ -123,6 +125,10 @@ def main():
     netlist = os.path.realpath(args.netlist)
     if not os.path.isfile(netlist):
         raise SystemExit("no netlist at %s" % args.netlist)
+    if args.golden_netlist:
+        args.golden_netlist = os.path.realpath(args.golden_netlist)
+        if not os.path.isfile(args.golden_netlist):
+            raise SystemExit("no netlist at %s" % args.golden_netlist)
     for name in CELL_LIBS + MACRO_LIBS:
         if not os.path.isfile(os.path.join(LIB_DIR, name)):
             raise SystemExit("library %s is missing" % os.path.join(LIB_DIR, name))
@@ -137,9 +143,17 @@ def main():
     params = [word for pair in args.param for word in ("-G", pair)]
     boxed = MACROS + (UNITS if args.units_as_boxes else [])
     boxes = [word for macro in boxed for word in ("--blackbox", macro)]
-    run(["gatesyn", "ref", "--top", args.top] + boxes + params + ["-I", os.path.join(ROOT, "rtl", "include"),
-        "-o", "in/ref.v", "--findings", "in/ref.findings"] + rtl_sources() +
-        [os.path.join(ROOT, "tools", "macro_ports.v")], "ref.log")
+    if args.golden_netlist:
+        # A netlist as the reference (a routed netlist against its synthesized one), its cells
+        # read from the slow-corner Liberty files
+        golden = args.golden_netlist
+        cells = [word for name in CELL_LIBS for word in ("--lib", os.path.join(LIB_DIR, name))]
+        run(["gatesyn", "ref", "--top", args.top] + boxes + cells + ["-o", "in/ref.v", "--findings",
+            "in/ref.findings", golden, os.path.join(ROOT, "tools", "macro_ports.v")], "ref.log")
+    else:
+        run(["gatesyn", "ref", "--top", args.top] + boxes + params + ["-I", os.path.join(ROOT, "rtl", "include"),
+            "-o", "in/ref.v", "--findings", "in/ref.findings"] + rtl_sources() +
+            [os.path.join(ROOT, "tools", "macro_ports.v")], "ref.log")
     findings = {}
     with open("in/ref.findings") as handle:
         for line in handle:
@@ -206,6 +220,7 @@ def main():
             except ValueError:
                 counts = {}
     lines = ["netlist            %s" % netlist,
+             "reference          %s" % (args.golden_netlist or "RTL"),
              "module             %s%s" % (args.top, ", units as boxes" if args.units_as_boxes else ""),
              "parameters         %s" % (" ".join(args.param) or "default build"),
              "mode               %s" % args.mode,
@@ -225,7 +240,7 @@ def main():
     if code != 0:
         print("FAIL: equivalence not proved, see %s" % os.path.join(work, "check.log"))
         return 1
-    print("PASS: the netlist is equivalent to the RTL")
+    print("PASS: the netlist is equivalent to the %s" % ("reference netlist" if args.golden_netlist else "RTL"))
     return 0
 
 
