@@ -93,13 +93,18 @@ order.
 Reset
 -----
 
-``rst_n`` clears every flop of the block at once and is released through a
+``rst_n`` clears every control flop of the block at once and is released through a
 two-stage synchronizer, so the block leaves reset two rising edges after
 ``rst_n`` rises. While the block is in reset:
 
 - ``s_axis_tready``, ``pready``, ``m_axis_tvalid`` and every AXI valid and ready
   output are low, so no port accepts a transfer.
 - The interrupts are low.
+
+``m_axis_tuser``, ``m_axis_tlast`` and ``m_axi_wlast`` are low whenever their
+valid is low, in reset and after it, so every control output is known from
+the first cycle after reset even though the data storage behind them has no
+reset.
 
 There is one reset domain. The AXI slaves and the stream source and sink must
 be reset with the block, as AXI requires for AXI ports. A stream source that is

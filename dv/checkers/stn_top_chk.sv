@@ -93,6 +93,12 @@ module stn_top_chk #(
               s_axis_tready, pready, m_axis_tvalid, m_axi_arvalid, m_axi_rready, m_axi_awvalid,
               m_axi_wvalid, m_axi_bready, irq_frame_done, irq_error);
 
+  // FRAMING LOW WITHOUT VALID
+  a_framing_low : assert property (@(posedge clk) clocked |->
+      (m_axis_tvalid || !(m_axis_tuser || m_axis_tlast)) && (m_axi_wvalid || !m_axi_wlast))
+  else $error("framing without valid: tvalid %b tuser %b tlast %b wvalid %b wlast %b",
+              m_axis_tvalid, m_axis_tuser, m_axis_tlast, m_axi_wvalid, m_axi_wlast);
+
   // HANDSHAKE STABILITY
   a_ar_stable : assert property (@(posedge clk) disable iff (!live)
       m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr) &&
