@@ -12,18 +12,28 @@ section Versions.
 Running a layout
 ----------------
 
-``make pnr`` synthesizes the build, runs the flow and checks its reports. It
-is not part of CI. The layout is chosen by name with ``PNR_LAYOUT`` (default
-``default``), and each name carries its own parameter overrides for synthesis:
+``make pnr`` synthesizes the build, runs the flow, checks its reports and then
+runs the sign-off checks on the layout's netlists. It is not part of CI. The
+layout is chosen by name with ``PNR_LAYOUT``, and each name carries its own
+parameter overrides for synthesis:
 
 ============ =================================== ================================
 Layout       Parameters                          Use
 ============ =================================== ================================
-default      none (4 pixels per clock, 4096 x    the shipped build
+units        none, the eight units kept whole    the sign-off layout (the default)
+             through synthesis and layout
+default      none (4 pixels per clock, 4096 x    the shipped build, flat
              4096)
 ppc2         PIXELS_PER_CLOCK=2                  reduced build (half the filters)
-ppc2_w512    PIXELS_PER_CLOCK=2 MAX_WIDTH=512    reduced build, not laid out yet
+ppc2_w512    PIXELS_PER_CLOCK=2 MAX_WIDTH=512    reduced build, not laid out
 ============ =================================== ================================
+
+The whole block is laid out at the default build, 366,722 cells before layout,
+in about 17 minutes on 8 cores. The ``units`` layout is the same build with
+the units of stn_top kept as modules of their own. It is linked with its
+hierarchy (``OPENROAD_HIERARCHICAL``), so its synthesized netlist can be
+proved against the RTL unit by unit, which a proof of the whole block does
+not finish (see the verification plan, section Gate level and equivalence).
 
 A layout writes into ``build/pnr/<layout>/``:
 
@@ -39,9 +49,14 @@ File                         Contents
 ``summary.txt``              figures per corner and the pass or fail result
 ============================ ===================================================
 
-``make layout-report`` repeats the report check on a finished layout. The
-variable ``PNR_CHECKS`` names further targets that ``make pnr`` runs after the
-layout, for checks of the routed netlist.
+``make layout-report`` repeats the report check on a finished layout. After it,
+``make pnr`` runs the targets of ``PNR_CHECKS`` and fails if any of them fails:
+
+- ``pnr-lec-routed``: the equivalence checker proves the routed netlist equal
+  to the synthesized netlist it was laid out from.
+- ``pnr-lec-rtl``: it proves the synthesized netlist equal to the RTL, unit by
+  unit and then the logic around the units for ``units``, whole otherwise.
+- ``pnr-gls``: smoke_small and the X-start check run on the routed netlist.
 
 Settings
 --------
@@ -62,7 +77,9 @@ Corners                     WC (SS, 0.63 V, 100 °C) and BC (FF, 0.77 V, 25 °C)
 
 The fakeram models have a single corner, so the macros keep the same timing at
 WC and BC. Hold is repaired by the flow after the clock tree and again after
-global routing, on estimated wires, with the flow's default margin of zero.
+global routing, on estimated wires, aiming 25 ps past zero
+(``HOLD_SLACK_MARGIN``), because routing cost up to 18 ps of hold slack in the
+first layouts.
 
 Constraints
 -----------
@@ -71,7 +88,10 @@ The SDC is written in picoseconds, which is also the time unit of the
 platform's cell libraries (read first, ahead of the macro models in ns). The
 report check confirms the unit from the flow's own unit report.
 
-- One clock ``clk`` of 3,000 ps (333 MHz) with 50 ps of uncertainty.
+- One clock ``clk`` of 3,000 ps (333 MHz) with 50 ps of setup uncertainty
+  and 20 ps of hold uncertainty. Hold is checked on a single edge, where
+  jitter does not apply, and after clock tree synthesis the skew is that of
+  the propagated tree, so hold keeps a margin for variation of the tree only.
 - Every data input has a maximum input delay of 600 ps and a minimum of
   50 ps, every output the same output delays, and outputs drive 2 fF.
 - Inputs are driven by BUFx2.
@@ -109,84 +129,67 @@ and fails on a missing report, a missing figure or a line it cannot parse.
 Results
 -------
 
-Two runs of ``make pnr`` on the default build, on 8 cores shared with other
-jobs. The first used the settings above. The second added a hold repair
-margin of 30 ps (``HOLD_SLACK_MARGIN``) to cover the shift from estimated to
-extracted wires, and was worse, so the margin was taken out again.
+The final layouts of the default build, from the RTL of this release, both
+pass. Slack is after extraction of the routed layout, in ps. Measured by
+``make pnr`` (``PNR_LAYOUT=units``) and ``make pnr PNR_LAYOUT=default``, on
+8 cores shared with other jobs.
 
 ======================== ============================= =============================
-Figure                   First run (no hold margin)    Second run (30 ps hold margin)
+Figure                   units (sign-off)              default (flat)
 ======================== ============================= =============================
-Cells, without fill      531,930                       626,986
-Hold buffers             96,297                        191,502
+Cells, without fill      524,498                       519,477
+Hold buffers             66,311                        66,005
 Macros                   57                            57
-Cell area                228,524 µm² (macros 159,152)  236,379 µm²
-Utilization              47.7%                         49.3%
+Cell area                226,390 µm² (macros 159,152)  226,139 µm² (macros 159,152)
+Die                      486,575 µm²                   486,388 µm²
+Utilization              47.1%                         47.1%
 Router DRC violations    0                             0
-Unrouted nets            0 of 557,674                  0 of 652,730
+Unrouted nets            0 of 528,631                  0 of 527,586
 Data ports with min and  587 of 587                    587 of 587
 max delays
-Flow time                37.5 min                      30.4 min
+WC setup, hold slack     +469.5, +39.5                 +419.9, +52.4
+BC setup, hold slack     +1,484.0, +15.4               +1,383.0, +13.4
+Failing endpoints        0                             0
+Flow time                17.8 min                      16.8 min
 ======================== ============================= =============================
 
-Slack after extraction of the routed layout, in ps, with the total negative
-slack and the number of failing endpoints:
+The clock tree of the flat layout reaches the registers 626 to 652 ps after
+the clock port, with 25.6 ps of skew. The worst setup path at WC starts at
+the APB select input (``psel`` to the lookup table registers of stn_regs).
 
-======= ======== ============ ================================ ==================================
-Run     Corner   Setup slack  Hold slack                       Result
-======= ======== ============ ================================ ==================================
-first   WC       +120.2       +13.8                            met
-first   BC       +1,367.0     −17.7 (TNS −2,244.8, 1,414)      hold missed
-second  WC       +462.8       −104.7 (TNS −649.0, 8)           hold missed
-second  BC       +1,521.0     −123.7 (TNS −5,550.4, 227)       hold missed
-======= ======== ============ ================================ ==================================
+Earlier layouts
+---------------
 
-Neither run passes. Setup is met at both corners with room to spare. The
-worst setup path of the first run starts at the APB address (``paddr[2]`` to
-``u_regs.prdata_q[7]``), not in the spatial filter, whose closest path had
-99 ps in synthesis.
+Three earlier layouts of the default build missed hold at BC. They ran on the
+RTL before the R channel slice, with 50 ps of uncertainty for setup and hold
+alike:
 
-We also laid out the reduced build ``ppc2`` once, with the settings above
-(``make pnr PNR_LAYOUT=ppc2``). Synthesis gives 222,824 cells (50,664
-registers) and 107 macros (104 fakeram7_256x256), so the die grows to
-865.1 µm square. It misses hold at BC in the same way:
+======================== =========================== =========================== ===========================
+Figure                   First (no margin)           Second (30 ps margin)       ppc2 (no margin)
+======================== =========================== =========================== ===========================
+Cells, without fill      531,930                     626,986                     421,573
+Hold buffers             96,297                      191,502                     93,631
+WC setup, hold slack     +120.2, +13.8               +462.8, −104.7              +159.6, +27.5
+BC setup, hold slack     +1,367.0, −17.7             +1,521.0, −123.7            +1,365.0, −15.6
+BC hold TNS, endpoints   −2,244.8, 1,414             −5,550.4, 227               −176.2, 35
+Flow time                37.5 min                    30.4 min                    18.9 min
+======================== =========================== =========================== ===========================
 
-======================== ==============================================
-Figure                   ppc2
-======================== ==============================================
-Cells, without fill      421,573 (93,631 hold buffers)
-Cell area                347,926 µm² (macros 298,802)
-Utilization              46.9%
-Router DRC violations    0
-Unrouted nets            0 of 424,505
-Data ports with min and  539 of 539
-max delays
-WC setup, hold slack     +159.6 ps, +27.5 ps
-BC setup, hold slack     +1,365.0 ps, −15.6 ps (TNS −176.2, 35)
-Flow time                18.9 min
-======================== ==============================================
+- With 50 ps of hold uncertainty every register-to-register path needed
+  padding on top of the tree's own skew. After the clock tree 38,230
+  endpoints missed hold, and the repair stopped at its buffer limit (a fifth
+  of the instances) in every run.
+- In the first run the repair after global routing reached zero on estimated
+  wires, and the extracted layout then missed by up to 17.7 ps at BC, mostly
+  in the writer, the spatial filter and the band buffer.
+- With a 30 ps margin the repair met its buffer limit sooner and left input
+  paths unrepaired, the worst from ``m_axi_rresp[1]`` through the unpacker's
+  barrel shift into ``u_refrd.u_unpack.acc`` (−123.7 ps at BC). The R channel
+  now stops in a two-entry slice at the boundary of stn_refrd, so no read
+  data input fans out into logic.
+- ``ppc2`` (``make pnr PNR_LAYOUT=ppc2``, 222,824 cells before layout, 107
+  macros, 865.1 µm square) missed hold at BC in the same way.
 
-Hold
-----
-
-Hold is what fails, and it is costly to repair here:
-
-- The clock tree reaches some registers 580 ps after the clock port (WC),
-  while the inputs' minimum delay is 50 ps. After the clock tree the worst
-  endpoint, ``u_regs.prdata_q[7]`` behind the APB inputs, missed hold by
-  586 ps.
-  Register-to-register paths also need padding for the 50 ps of clock
-  uncertainty, which applies to hold as well.
-- After the clock tree, 38,230 endpoints missed hold (63,057 against the
-  30 ps margin). The repair stopped at its buffer limit (a fifth of the
-  instances) in both runs, after about 87,000 hold buffers. In the first run
-  the repair after global routing (10,019 endpoints, 9,299 more buffers)
-  reached zero slack on estimated wires, and the extracted layout then missed
-  by up to 17.7 ps at BC on 1,414 endpoints, mostly of the writer (428), the
-  spatial filter (360) and the band buffer (295).
-- With a 30 ps margin the second repair met its buffer limit too
-  (104,506 buffers) and left input paths unrepaired, the worst from
-  ``m_axi_rresp[1]`` to ``u_refrd.u_unpack.acc[166]`` (−123.7 ps at BC).
-- In ``ppc2`` the worst misses are between the register file's frame
-  contexts and the spatial filter's noise inputs (``u_regs.ctx1_q`` to
-  ``u_snr.noise_s1``, ``u_regs.snapshot_q`` to ``u_regs.ctx0_q``).
+The final layouts split the uncertainty (50 ps setup, 20 ps hold) and aim the
+hold repair 25 ps past zero. They need about 66,000 hold buffers and close
+hold at both corners.

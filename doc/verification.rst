@@ -827,53 +827,54 @@ if that line is missing or the count is zero.
 Results
 ~~~~~~~
 
-Run on the default build. The synthesized netlist has 361,151 cells and 57
-fakeram macros. With the units kept whole it has 362,715 cells.
+Run on the RTL of this release, default build, on 8 cores shared with layout
+runs. ``make synth`` gives 366,722 cells, and ``make syn-units`` (units kept
+whole) the netlist that the ``units`` layout starts from. The routed netlists
+are those of ``make pnr`` (``units``, the sign-off layout) and
+``make pnr PNR_LAYOUT=default`` (flat).
 
-=============================== ======================================== ===================
+=============================== ======================================== ============================
 Check                           Result                                   Measured by
-=============================== ======================================== ===================
-smoke_small on the netlist      passed: 768 output beats and 192         ``make gls``
-                                memory beats compared, no mismatch, 20 s
-control outputs known after     failed: ``m_axis_tuser``,                ``make xstart``
-reset                           ``m_axis_tlast`` and ``m_axi_wlast``
-                                unknown (1,340 of 33,320 samples)
-whole synthesized netlist       not proved: undecided (exit 2) after     ``make lec``
-                                3,293 s, 8.5 GB, 4,849 registers
-                                without a partner
-same, compared from reset       not proved: undecided (exit 2), budget   ``make lec``
-                                of 2,700 s used up                       (``LEC_MODE=reset``)
-stn_snr                         not proved: no answer after 35 minutes   ``make lec-units``
-                                when stopped
-stn_ingress                     proved, 10 s                             ``make lec-units``
-stn_regs                        proved, 59 s                             ``make lec-units``
-stn_refrd                       proved, 20 s                             ``make lec-units``
-stn_wr                          proved, 116 s                            ``make lec-units``
-stn_me                          proved, 148 s                            ``make lec-units``
-stn_band                        proved, 329 s                            ``make lec-units``
-stn_tnr                         proved, 565 s                            ``make lec-units``
-logic around the units          proved, 5 s (8 boxes, 13,493 box pins)   ``make lec-units``
-=============================== ======================================== ===================
+=============================== ======================================== ============================
+smoke_small, synthesized        passed                                   ``make gls``
+smoke_small, routed ``units``   passed                                   ``make pnr`` (``pnr-gls``)
+smoke_small, routed ``default`` passed                                   ``make pnr``, default layout
+control outputs known after     passed on all three netlists: 2,349      ``make xstart``,
+reset                           cycles checked each, none unknown        ``pnr-gls``
+routed ``units`` against its    proved, 25 s                             ``pnr-lec-routed``
+synthesized netlist
+routed ``default`` against its  proved, 37 s                             ``pnr-lec-routed``
+synthesized netlist
+stn_regs                        proved, 14 s                             ``pnr-lec-rtl``
+stn_ingress                     proved, 4 s                              ``pnr-lec-rtl``
+stn_refrd                       proved, 5 s                              ``pnr-lec-rtl``
+stn_wr                          proved, 25 s                             ``pnr-lec-rtl``
+stn_me                          proved, 52 s                             ``pnr-lec-rtl``
+stn_band                        proved, 79 s                             ``pnr-lec-rtl``
+stn_tnr                         proved, 206 s                            ``pnr-lec-rtl``
+stn_snr                         not proved: undecided (exit 2) with a    ``pnr-lec-rtl``
+                                budget of 5,400 s
+logic around the units          proved, 1 s                              ``pnr-lec-rtl``
+whole flat synthesized netlist  not proved: undecided (exit 2) after     ``make lec``
+                                3,293 s (on the RTL before this
+                                release's last changes)
+=============================== ======================================== ============================
 
-The times are wall-clock times on a shared machine with eight cores under a
-load of 30 to 45. The proofs were run one at a time with the job settings of
-``make lec`` and ``make lec-units`` (the whole netlist with a budget of
-3,600 s), on the netlists of ``make synth`` and ``make syn-units``. Neither
-target was run as one call. The whole netlist is therefore not proved
-equivalent, and of the netlist with its units kept whole every part but
-stn_snr is. stn_snr holds 528 products per clock, and its job runs without
-hints because the stages of ``make syn-units`` are of the whole design. The
-routed netlist has not been checked.
+The unit proofs ran on the netlist of ``make syn-units``, which is the same
+file (same SHA-1) as the synthesized netlist of the ``units`` layout, with
+the same job settings as ``pnr-lec-rtl``. The routed ``units`` netlist is
+therefore proved equal to the RTL in every part but stn_snr, through its
+synthesized netlist. stn_snr holds 628 products per clock, and its job runs
+without hints because the stages of a synthesis with kept units are of the
+whole design. Two earlier attempts on stn_snr (2,463 s without hints, 2,538 s
+with hints from a synthesis of stn_snr alone) were undecided as well. The
+router adds ports to the kept units of the routed netlist where it buffers a
+net across their boundary, so the units of the routed netlist are not
+compared with the RTL directly.
 
-The X-start failure is a property of the RTL, not of synthesis. The RTL run
-in four states from X with the same checker shows the same three outputs
-unknown, with the same 1,340 samples. ``m_axis_tuser`` and ``m_axis_tlast``
-are read from the head entry of the output FIFO of stn_tnr, whose storage has
-no reset, and stay unknown until that entry is first written (the first 426
-checked cycles of smoke_small). ``m_axi_wlast`` compares the beat count with
-the head of the burst length FIFO ``u_wlen`` of stn_wr, which has no reset
-either (the first 488 cycles). The shortest case is a reset alone: with
-``rst_n`` low for four cycles and every input idle, the three outputs are x
-at the first rising edge after ``rst_n`` rises, while ``m_axis_tvalid`` and
-``m_axi_wvalid`` are low. The interface specification requires only the
-valid, ready and interrupt outputs to be low in reset.
+X start found three outputs unknown after reset in an earlier RTL:
+``m_axis_tuser`` and ``m_axis_tlast``, read from the head of the output FIFO
+of stn_tnr, and ``m_axi_wlast``, which compares the beat count with the head
+of the burst length FIFO of stn_wr. Neither FIFO's storage is reset. The
+three outputs are now held low while their valid is low, and the check
+passes.
