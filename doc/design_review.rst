@@ -91,3 +91,23 @@ F8   A flagged current row enters the proxy of its block row,  low      None: ro
      so unflagged rows of that block row blend with a vector            and a wrong vector on other rows only raises the motion
      found on padded data, and the block's SAD is counted.              index, which the motion table turns into fallback.
 ==== ========================================================= ======== ========================================================== ==========================================
+
+Review of the sign-off changes
+------------------------------
+
+The gate-level runs and the layouts found two faults that simulation of the
+RTL in two states did not show. Both were fixed in the RTL.
+
+==== ========================================================= ======== ========================================================== ==========================================
+#    Failing case                                              Severity Fix or reason for none                                     Covered by
+==== ========================================================= ======== ========================================================== ==========================================
+G1   After reset from an unknown state, ``m_axis_tuser``,      medium   The three outputs are held low while their valid is low.   xstart on the synthesized and routed
+     ``m_axis_tlast`` and ``m_axi_wlast`` are unknown until             The interface specification now says so.                   netlists; a_framing_low in stn_top_chk
+     the first beat, because they are read from FIFO storage
+     without reset.
+G2   The read data inputs reach the unpacker's barrel shift    medium   A two-entry slice at the boundary of stn_refrd takes the   unit/refrd, throughput_target,
+     and accumulator through logic, so one input bit drives             R channel into registers, drives ``rready`` from a         read_error_mid_frame; the final layouts
+     hundreds of flops, and its hold repair at BC failed by             register, and returns a burst's credit when its last beat
+     up to 124 ps when the repair ran out of buffers.                   leaves the slice, never earlier than at the port.
+==== ========================================================= ======== ========================================================== ==========================================
+
