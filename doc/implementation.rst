@@ -153,6 +153,12 @@ Failing endpoints        0                             0
 Flow time                17.8 min                      16.8 min
 ======================== ============================= =============================
 
+The report check of the ``units`` layout first failed on the ports of the
+kept units, which it took for ports of stn_top. It now reads only stn_top's
+own ports, and ``make layout-report`` on the finished layout gave the figures
+above. The sign-off checks were added to ``make pnr`` after these layouts and
+were run on them one by one with their own targets.
+
 The clock tree of the flat layout reaches the registers 626 to 652 ps after
 the clock port, with 25.6 ps of skew. The worst setup path at WC starts at
 the APB select input (``psel`` to the lookup table registers of stn_regs).

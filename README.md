@@ -25,11 +25,14 @@ frame, and writes the result back to memory as the next frame's reference.
 - Motion-compensated blend with an interpolated motion LUT that falls back to spatial-only on
   large differences, scene cuts, the first frame and reconfiguration.
 - Reference frames in memory as packed RAW12 in two ping-pong buffers, 128-bit AXI4 read and write
-  masters, up to 8 outstanding 16-beat reads, no burst across 4 KB, read-after-write ordering per row.
+  masters, up to 8 outstanding 16-beat reads, no burst across 4 KB, read-after-write ordering per
+  row, and a register slice on the read data channel.
 - Recovery from short and long lines, missing and early start of frame, illegal geometry and AXI
   read or write errors without a hang; bad rows are tracked per row and never blended later.
 - APB4 registers shadowed per frame, frame-done and error interrupts, per-frame motion-fallback
   count and mean best SAD.
+- Every control output is known from the first cycle after reset, also when the block starts
+  from an unknown state.
 - Build parameters PIXELS_PER_CLOCK (4, or 2), MAX_WIDTH (256 to 8192), SEARCH_RANGE (1 to 3) and
   MAX_READS (2 to 16).
 
@@ -37,12 +40,13 @@ frame, and writes the result back to memory as the next frame's reference.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | Verilog-2005 RTL, file list `rtl/stn_top.f`, shared localparams in `rtl/include/stn_defs.vh` |
+| `rtl/` | Verilog-2005 RTL, file list `rtl/stn_top.f`, shared localparams in `rtl/include/` |
 | `sw/stn_regs.h` | register header for software |
-| `doc/` | interface (`interface.rst`), design specification, unit notes, verification plan, design review |
-| `dv/` | reference model, scenarios, testbenches, checkers, mutants |
-| `syn/` | timing constraints |
-| `tools/` | the recipes that call the team's synthesis tool and simulator, with their versions |
+| `doc/` | interface (`interface.rst`), design specification, unit notes, implementation, verification plan, design review |
+| `dv/` | reference models, scenarios, testbenches, checkers, gate-level benches, mutants |
+| `syn/` | timing constraints and the layout settings (`syn/layout/`) |
+| `formal/` | SymbiYosys proofs |
+| `tools/` | the recipes that call the team's synthesis, layout, simulation and equivalence tools, with their versions |
 
 ## Building and testing
 
@@ -57,33 +61,78 @@ The test command is `make ci`, which runs:
 - `make formal`: the SymbiYosys proofs of `formal/`;
 - `make mutants`: the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL.
 
-`make synth` synthesizes the default build for ASAP7 at the slow corner. The tools used for each
-step are listed in `tools/README.rst`. Python 3 with NumPy runs the model (`dv/requirements.txt`).
+Outside CI:
+
+- `make synth` synthesizes the default build for ASAP7 at the slow corner.
+- `make pnr` lays out the whole block at the default build with its units kept whole (layout
+  `units`) under the OpenROAD flow scripts, at 333 MHz with the WC and BC corners, checks the
+  reports, then proves the routed netlist equal to its synthesized netlist and that netlist equal
+  to the RTL unit by unit, and runs the gate-level and X-start tests on the routed netlist.
+  `make pnr PNR_LAYOUT=default` lays out the same build flat. `doc/implementation.rst` describes
+  the flow.
+- `make gls` and `make xstart` run smoke_small on a netlist, the second checking that no control
+  output is unknown after reset.
+
+The tools used for each step are listed in `tools/README.rst`. Python 3 with NumPy and SciPy runs
+the models (`dv/requirements.txt`).
 
 ## Measured results
 
 | Target | Requirement | Result | Measured by |
 |---|---|---|---|
-| Ingress ready after the first-frame prefetch, 3840x64 frames, 64-clock blanking, read latency 50 to 300, writes stalled 30% | never drops | 0 cycles low | `make test` (throughput_target) |
+| Ingress ready after the first-frame prefetch, 3840x64 frames, 64-clock blanking, read latency 50 to 300, writes stalled 30% | never drops | 0 cycles low, also with background register reads | `make test` (throughput_target, throughput_target_reg_reads) |
 | Steady-state variance, flat scene, spatial filter off, a = 0.25 | within 10% of a/(2−a)·σ² | 1.3% off | `make test` (variance_target) |
 | Error against the floating-point model | MAE ≤ 0.5 DN, max ≤ 2 DN | MAE 0.271 DN, max 1.578 DN | `make test` (accuracy_target) |
 | Interior blocks on the true vector, σ = 2% of full scale | ≥ 95% | 100% (900 of 900) | `make test` (motion_target) |
-| 333 MHz at the ASAP7 slow corner | no negative setup slack | met: worst slack +99 ps with fan-out wire loads before repair, 3 ps to spare by the layout estimate | `make synth` |
 
-`make synth` also reports 361,151 cells (78,142 registers), 57 fakeram macros and 213,654 µm² for the
-default build. The spatial filter is most of it (132 multipliers per pixel, 528 per clock).
+Layout of the whole block at the default build, 333 MHz (3,000 ps), slack after extraction of
+the routed layout:
 
-`make test` runs 51 tests (36 top-level scenarios and build variants, 15 unit testbench runs) in
-under a minute on 8 cores. `make coverage` measures 99.8% of lines and 99.3% of branches of the RTL
-over the same tests, with six exclusions, each with its reason in `dv/coverage/exclusions.txt`. `make formal` proves 15 properties by k-induction, and `make mutants`
-shows 22 of the 30 deliberate faults caught by a test and 8 proved equivalent.
+| Layout | Corner | Setup slack | Hold slack | Cells (without fill) | Cell area | Macros | Router DRC | Unrouted nets | Measured by |
+|---|---|---|---|---|---|---|---|---|---|
+| units (sign-off) | WC | +469.5 ps | +39.5 ps | 524,498 | 226,390 µm² | 57 | 0 | 0 | `make pnr` |
+| units (sign-off) | BC | +1,484.0 ps | +15.4 ps | | | | | | `make pnr` |
+| default (flat) | WC | +419.9 ps | +52.4 ps | 519,477 | 226,139 µm² | 57 | 0 | 0 | `make pnr PNR_LAYOUT=default` |
+| default (flat) | BC | +1,383.0 ps | +13.4 ps | | | | | | `make pnr PNR_LAYOUT=default` |
+
+Every one of the 587 data ports has a minimum and a maximum delay. Each layout took about
+17 minutes on 8 cores. The layouts ran before `make pnr` was given its sign-off checks, so the
+checks below were run on them one by one with the targets that `make pnr` now calls.
+
+| Sign-off check | Result | Measured by |
+|---|---|---|
+| Routed `units` netlist against its synthesized netlist | proved (25 s) | `make pnr-lec-routed` |
+| Routed `default` netlist against its synthesized netlist | proved (37 s) | `make pnr-lec-routed PNR_LAYOUT=default` |
+| Synthesized `units` netlist against the RTL | stn_regs, stn_ingress, stn_refrd, stn_wr, stn_me, stn_band, stn_tnr and the logic around them proved; stn_snr not proved (undecided) | `make lec-units` (the recipe of pnr-lec-rtl) |
+| smoke_small on the synthesized and both routed netlists | passed | `make gls`, `make pnr-gls` |
+| Control outputs known from the first cycle after reset, started from X | passed on all three netlists | `make xstart`, `make pnr-gls` |
+
+`make synth` reports 366,722 cells (79,325 registers), 57 fakeram macros and 214,073 µm² for the
+default build, with a worst slack of +272 ps on fan-out wire loads before repair. The synthesis
+tool's own layout estimate was met by 11 ps in the last run, on the mean-SAD sum of stn_regs; it
+builds adders only as fast as the clock needs and varied between 11 and 318 ps over this
+release's runs, while the routed layouts keep at least +419.9 ps at WC. The spatial filter is
+most of the area (157 multipliers per pixel, 628 per clock).
+
+`make test` runs 57 tests (42 top-level scenarios and build variants, 15 unit testbench runs) in
+under two minutes on 8 cores. `make coverage` measures line and branch coverage of the RTL over
+the same tests, with six exclusions, each with its reason in `dv/coverage/exclusions.txt`.
+`make formal` proves 15 properties by k-induction, and `make mutants` shows 22 of the 30
+deliberate faults caught by a test and 8 proved equivalent.
+
+## Release status
+
+Release 1.0 is not declared. Layout, timing at both corners, routing, the gate-level test and the
+X-start check pass, but the spatial filter's netlist is not proved equal to its RTL.
 
 ## Known issues
 
-- Place and route, equivalence of the routed netlist, the gate-level test and the X-start reset
-  check (the release's `make pnr` step) have not been run; there is no `pnr` target yet.
-- The synthesis layout estimate meets 333 MHz with only 3 ps to spare. The closest paths are the
-  12x18 products of the range index in the spatial filter, whose shift amount fans out to 25 taps.
+- The equivalence check of stn_snr does not finish: undecided (exit 2) after its 5,400 s budget,
+  and after 2,463 s and 2,538 s in two earlier attempts. Every other unit and the logic around
+  them are proved, so the routed `units` netlist is proved equal to the RTL except for stn_snr.
+  The spatial filter's netlist passes the gate-level test only.
+- A proof of the whole flat netlist against the RTL was undecided after 3,293 s, so the flat
+  `default` layout is proved equal only to its synthesized netlist.
 - Without any horizontal blanking the motion search adds R + 5 clocks per proxy row, which holds the
   input back about 0.3% of the time at W = 4096. With the target's 64 clocks of blanking there is no loss.
 - Rows of 256 pixels or fewer, with 300-cycle memory latency, fetch and write back below 4 pixels
@@ -91,6 +140,3 @@ shows 22 of the 30 deliberate faults caught by a test and 8 proved equivalent.
 - The vectors of a block row that contains a flagged input row are searched on its zero-padded data.
   Rows inside the flag footprint are spatial-only; other rows of that block row blend with those
   vectors, limited by the motion table's fallback.
-- A SCENE_CUT write in the very cycle of a frame's register snapshot is specified (the write wins)
-  but not tested, because the stimulus files cannot place an access in that cycle.
-- The floating-point model of the accuracy target uses NumPy only; SciPy is not installed here.
