@@ -743,15 +743,15 @@ every cover property hit:
 Unit        Files Lines              Branches
 =========== ===== ================== ================
 common      7     189/189 (100 %)    154/154 (100 %)
-stn_band    6     611/611 (100 %)    261/261 (100 %)
+stn_band    7     591/591 (100 %)    253/253 (100 %)
 stn_ingress 1     201/201 (100 %)    81/83 (97.6 %)
 stn_me      5     287/287 (100 %)    88/88 (100 %)
 stn_refrd   3     123/123 (100 %)    61/61 (100 %)
-stn_regs    1     274/278 (98.6 %)   123/127 (96.9 %)
-stn_snr     3     63/63 (100 %)      21/21 (100 %)
+stn_regs    2     251/255 (98.4 %)   114/118 (96.6 %)
+stn_snr     3     79/79 (100 %)      21/21 (100 %)
 stn_tnr     2     51/51 (100 %)      12/12 (100 %)
 stn_wr      3     149/149 (100 %)    76/76 (100 %)
-total       31    1948/1952 (99.8 %) 877/883 (99.3 %)
+total       33    1921/1925 (99.8 %) 860/866 (99.3 %)
 =========== ===== ================== ================
 
 The points never reached are two ingress branches (the granted first beat of

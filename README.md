@@ -115,8 +115,10 @@ release's runs, while the routed layouts keep at least +419.9 ps at WC. The spat
 most of the area (157 multipliers per pixel, 628 per clock).
 
 `make test` runs 57 tests (42 top-level scenarios and build variants, 15 unit testbench runs) in
-under two minutes on 8 cores. `make coverage` measures line and branch coverage of the RTL over
-the same tests, with six exclusions, each with its reason in `dv/coverage/exclusions.txt`.
+under three minutes on 8 cores. `make coverage` measures 99.8% of lines (1,921 of 1,925) and 99.3%
+of branches (860 of 866) of the RTL over the same tests, with six exclusions, each with its reason
+in `dv/coverage/exclusions.txt`. `.ci/run` took 12 minutes 21 seconds on 8 cores shared with
+layout and equivalence jobs.
 `make formal` proves 15 properties by k-induction, and `make mutants` shows 22 of the 30
 deliberate faults caught by a test and 8 proved equivalent.
 
