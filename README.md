@@ -120,7 +120,9 @@ of branches (860 of 866) of the RTL over the same tests, with six exclusions, ea
 in `dv/coverage/exclusions.txt`. `.ci/run` took 12 minutes 21 seconds on 8 cores shared with
 layout and equivalence jobs.
 `make formal` proves 15 properties by k-induction, and `make mutants` shows 22 of the 30
-deliberate faults caught by a test and 8 proved equivalent.
+deliberate faults caught by a test, 7 proved equivalent (their proofs rerun on this release's RTL)
+and one waived (M30, whose proof passed before this release and is undecided on it; the reason is
+in `dv/mutants/waivers.tsv`).
 
 ## Release status
 
@@ -135,6 +137,9 @@ X-start check pass, but the spatial filter's netlist is not proved equal to its 
   The spatial filter's netlist passes the gate-level test only.
 - A proof of the whole flat netlist against the RTL was undecided after 3,293 s, so the flat
   `default` layout is proved equal only to its synthesized netlist.
+- The equivalence proof of mutant M30 (a reset value in stn_wr that no output shows) was undecided
+  after 1,577 s and 1,443 s on this release's RTL, so the row is waived with its reason instead
+  of counted as proved.
 - Without any horizontal blanking the motion search adds R + 5 clocks per proxy row, which holds the
   input back about 0.3% of the time at W = 4096. With the target's 64 clocks of blanking there is no loss.
 - Rows of 256 pixels or fewer, with 300-cycle memory latency, fetch and write back below 4 pixels
