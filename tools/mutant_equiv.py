@@ -51,9 +51,10 @@ def main():
 
     # Both designs from a reset of one clock; registers may differ in number and value
     with open("job.yaml", "w") as handle:
-        handle.write("input_paths:\n  - ['in/ref.v', 'in/ref.v.boxes']\n  - ['in/net.v', 'in/ref.v.boxes']\n")
+        # The macros come from their Liberty models in both designs, so the stages can be read as hints
+        handle.write("input_paths:\n  - ['in/ref.v']\n  - ['in/net.v']\n")
         handle.write("verilog_design1_top: '%s'\nverilog_design2_top: '%s'\n" % (args.top, args.top))
-        handle.write("liberty_files: %s\n" % quoted(os.path.join(LIB_DIR, name) for name in CELL_LIBS))
+        handle.write("liberty_files: %s\n" % quoted(libs))
         handle.write("mode: reset\nreset: {rst_n: 0}\nreset_cycles: 1\ngolden_x: free\ncoarse_cells: true\n")
         handle.write("clock: ['clk']\nhints: ['in/st']\nreport_json: report.json\nlog_file: check.log\n")
         handle.write("budget_wall_s: %d\n" % args.wall)
