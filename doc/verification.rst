@@ -852,8 +852,8 @@ stn_wr                          proved, 25 s                             ``pnr-l
 stn_me                          proved, 52 s                             ``pnr-lec-rtl``
 stn_band                        proved, 79 s                             ``pnr-lec-rtl``
 stn_tnr                         proved, 206 s                            ``pnr-lec-rtl``
-stn_snr                         not proved: undecided (exit 2) with a    ``pnr-lec-rtl``
-                                budget of 5,400 s
+stn_snr                         not proved: undecided (exit 2) after     ``pnr-lec-rtl``
+                                2,540 s, 803 registers without a partner
 logic around the units          proved, 1 s                              ``pnr-lec-rtl``
 whole flat synthesized netlist  not proved: undecided (exit 2) after     ``make lec``
                                 3,293 s (on the RTL before this
@@ -866,7 +866,9 @@ the same job settings as ``pnr-lec-rtl``. The routed ``units`` netlist is
 therefore proved equal to the RTL in every part but stn_snr, through its
 synthesized netlist. stn_snr holds 628 products per clock, and its job runs
 without hints because the stages of a synthesis with kept units are of the
-whole design. Two earlier attempts on stn_snr (2,463 s without hints, 2,538 s
+whole design. The checker found no relation between the registers and
+suggests a comparison from reset (``LEC_MODE=reset``), which was not run.
+Two earlier attempts on stn_snr (2,463 s without hints, 2,538 s
 with hints from a synthesis of stn_snr alone) were undecided as well. The
 router adds ports to the kept units of the routed netlist where it buffers a
 net across their boundary, so the units of the routed netlist are not

@@ -131,8 +131,9 @@ X-start check pass, but the spatial filter's netlist is not proved equal to its 
 
 ## Known issues
 
-- The equivalence check of stn_snr does not finish: undecided (exit 2) after its 5,400 s budget,
-  and after 2,463 s and 2,538 s in two earlier attempts. Every other unit and the logic around
+- The equivalence check of stn_snr does not finish: undecided (exit 2) after 2,540 s with no
+  relation found between the registers, and after 2,463 s and 2,538 s in two earlier attempts. A
+  comparison from reset has not been tried. Every other unit and the logic around
   them are proved, so the routed `units` netlist is proved equal to the RTL except for stn_snr.
   The spatial filter's netlist passes the gate-level test only.
 - A proof of the whole flat netlist against the RTL was undecided after 3,293 s, so the flat
