@@ -117,8 +117,7 @@ most of the area (157 multipliers per pixel, 628 per clock).
 `make test` runs 57 tests (42 top-level scenarios and build variants, 15 unit testbench runs) in
 under three minutes on 8 cores. `make coverage` measures 99.8% of lines (1,921 of 1,925) and 99.3%
 of branches (860 of 866) of the RTL over the same tests, with six exclusions, each with its reason
-in `dv/coverage/exclusions.txt`. `.ci/run` took 12 minutes 21 seconds on 8 cores shared with
-layout and equivalence jobs.
+in `dv/coverage/exclusions.txt`. `.ci/run` took 7 minutes 54 seconds on 8 cores.
 `make formal` proves 15 properties by k-induction, and `make mutants` shows 22 of the 30
 deliberate faults caught by a test, 7 proved equivalent (their proofs rerun on this release's RTL)
 and one waived (M30, whose proof passed before this release and is undecided on it; the reason is
