@@ -118,7 +118,7 @@ most of the area (157 multipliers per pixel, 628 per clock).
 under three minutes on 8 cores. `make coverage` measures 99.8% of lines (1,921 of 1,925) and 99.3%
 of branches (860 of 866) of the RTL over the same tests, with six exclusions, each with its reason
 in `dv/coverage/exclusions.txt`. `.ci/run` took 7 minutes 54 seconds on 8 cores.
-`make formal` proves 15 properties by k-induction, and `make mutants` shows 22 of the 30
+`make formal` passes 15 tasks (11 proofs by k-induction, 4 cover checks), and `make mutants` shows 22 of the 30
 deliberate faults caught by a test, 7 proved equivalent (their proofs rerun on this release's RTL)
 and one waived (M30, whose proof passed before this release and is undecided on it; the reason is
 in `dv/mutants/waivers.tsv`).
