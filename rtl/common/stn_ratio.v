@@ -1,42 +1,60 @@
-// Difference over sigma, the product with the reciprocal and a rounded shift.
-module stn_ratio (
-    input  wire        clk,
-    input  wire [11:0] d,
-    input  wire [17:0] rcp,
-    input  wire [ 4:0] msb,
-    output reg  [22:0] v
+// Difference over sigma: the product with the reciprocal in two halves, then a rounded shift.
+module stn_ratio #(
+    parameter DIFF_W  = 12,
+    parameter RATIO_W = DIFF_W + 11
+) (
+    input  wire               clk,
+    input  wire [ DIFF_W-1:0] d,
+    input  wire [       17:0] rcp,
+    input  wire [        4:0] msb,
+    output reg  [RATIO_W-1:0] v
 );
 
-    localparam DIFF_W = 12;
     localparam RCP_W = 18;
     localparam MSB_W = 5;
-    localparam RATIO_W = 23;
-    localparam PROD_W = DIFF_W + RCP_W;
-    localparam SHIFT_W = MSB_W + 1;
-    localparam [SHIFT_W-1:0] PRE_SHIFT = 2;
+    localparam SPLIT = RCP_W / 2;  // d * r as d * r[17:9] and d * r[8:0]
+    localparam HIGH_W = DIFF_W + RCP_W - SPLIT;
+    localparam LOW_W = DIFF_W + SPLIT;
+    localparam MSB_MIN = 4;  // sigma is at least 16
+    localparam DROP = MSB_MIN + 2;  // bits below the least rounding bit
+    localparam KEEP_W = LOW_W - DROP;
+    localparam SUM_W = HIGH_W + SPLIT - DROP;
+    localparam SCALE_W = 3;  // msb - 4, 0 to 7
+    localparam ROUND_W = 1 << SCALE_W;
 
-    // PRODUCT
-    reg [PROD_W-1:0] prod_s1;
-    reg [ MSB_W-1:0] msb_s1;
+    localparam [MSB_W-1:0] SCALE_BASE = MSB_MIN;
+    localparam [ROUND_W-1:0] ROUND_ONE = 1;
+
+    // HALF PRODUCTS
+    // The low 6 bits of d * r[8:0] lie below the least rounding bit 2^(msb+2), so
+    // floor(d * r / 64) = 8 * d * r[17:9] + floor(d * r[8:0] / 64).
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [  LOW_W-1:0] low = d * rcp[SPLIT-1:0];
+    wire [  MSB_W-1:0] scale = msb - SCALE_BASE;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg  [ HIGH_W-1:0] high_s1;
+    reg  [ KEEP_W-1:0] low_s1;
+    reg  [SCALE_W-1:0] scale_s1;
+    reg  [ROUND_W-1:0] round_s1;
 
     always @(posedge clk) begin
-        prod_s1 <= d * rcp;
-        msb_s1  <= msb;
+        high_s1  <= d * rcp[RCP_W-1:SPLIT];
+        low_s1   <= low[LOW_W-1:DROP];
+        scale_s1 <= scale[SCALE_W-1:0];
+        round_s1 <= ROUND_ONE << scale[SCALE_W-1:0];
     end
 
     // ROUND AND SHIFT
-    // (p + 2^(n-1)) >> n is taken as ((p >> (n-1)) + 1) >> 1 with n = msb + 3
-    wire [SHIFT_W-1:0] shift = {1'b0, msb_s1} + PRE_SHIFT;
-    wire [ PROD_W-1:0] halved = prod_s1 >> shift;
-
-    // Bits above RATIO_W are dropped. A sigma of at least 16 keeps the ratio
-    // below 2^22.
+    // (d * r + 2^(msb+2)) >> (msb+3) = (floor(d * r / 64) + 2^s) >> (s+1), s = msb - 4
+    wire [SUM_W-1:0] sum = {high_s1, {(SPLIT - DROP) {1'b0}}} + {{(SUM_W - KEEP_W) {1'b0}}, low_s1} +
+        {{(SUM_W - ROUND_W) {1'b0}}, round_s1};
+    // The ratio is below 2^RATIO_W because msb is at least 4.
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [   PROD_W:0] rounded = {1'b0, halved} + 1'b1;
+    wire [SUM_W-1:0] shifted = (sum >> 1) >> scale_s1;
     /* verilator lint_on UNUSEDSIGNAL */
 
     always @(posedge clk) begin
-        v <= rounded[RATIO_W:1];
+        v <= shifted[RATIO_W-1:0];
     end
 
 endmodule
