@@ -11,6 +11,7 @@ localparam HEIGHT_W     = 13;
 localparam MIN_WIDTH    = 16;
 localparam MIN_HEIGHT   = 8;
 localparam LINE_DELAY   = 10;                       // output row r waits for input row r+LINE_DELAY
+localparam GEOMETRY_W   = WIDTH_W + HEIGHT_W;       // {height, width} of one context
 
 // ROW RINGS
 localparam CUR_ROWS     = 16;

@@ -1,0 +1,343 @@
+Demosaic design specification
+=============================
+
+``stn_dm_top`` demosaics a RAW12 Bayer stream at P pixels per clock (P = 4 by
+default). Three stages run one after the other, each reading a window of rows
+from a row ring and writing its result into the next ring: green
+(``stn_dm_green``), red and blue (``stn_dm_rb``) and the chroma filter
+(``stn_dm_chroma``). What is seen at the ports is in ``dm_interface.rst``. This
+note fixes the arithmetic, the row flow and the unit interfaces, so the
+bit-exact model needs nothing else.
+
+::
+
+   s_axis -> stn_ingress -> raw ring -> stn_dm_green -> interp ring -> stn_dm_rb -> chroma ring -> stn_dm_chroma -> stn_dm_out -> m_axis
+   APB <-> stn_dm_regs (registers, two frame contexts, interrupts, statistics) -> every unit
+
+Fixed formats are in ``rtl/include/stn_dm_consts.vh`` and sizes that follow
+from the build parameters in ``rtl/include/stn_dm_defs.vh``. The ingress, the
+RAM wrapper, the reset synchronizer, the FIFO and the arithmetic cells
+(``stn_lut_interp``, ``stn_recip``, ``stn_ratio``) are the ones of ``stn_top``
+and keep the behavior given in its design specification.
+
+Arithmetic
+----------
+
+All values are integers, ``>>`` is an arithmetic shift (floor, also for
+negative values), ``clamp(x)`` limits x to 0..4095 and ``msb(x)`` is the index
+of the highest set bit of x > 0.
+
+Colors and edges
+~~~~~~~~~~~~~~~~
+
+I(y, x) is the raw pixel at row y and column x of a W x H frame. The color of
+a site follows from the phase and the parities of y and x:
+
+===== ======= ================ ================
+Phase Name    R at (y%2, x%2)  B at (y%2, x%2)
+===== ======= ================ ================
+0     RGGB    (0, 0)           (1, 1)
+1     GRBG    (0, 1)           (1, 0)
+2     GBRG    (1, 0)           (0, 1)
+3     BGGR    (1, 1)           (0, 0)
+===== ======= ================ ================
+
+The other two sites of a quad are G. Every window is mirrored about the edge
+pixel: a row index v outside the frame is read as my(v) = −v for v < 0 and
+2(H − 1) − v for v > H − 1, and a column index as mx(u) likewise with W. The
+mirror keeps the parity, so a mirrored pixel has the color of the site it
+stands for. Every stage mirrors its own input, so a stage's window reads the
+previous stage's results at mirrored positions.
+
+Green
+~~~~~
+
+At a G site G(y, x) = I(y, x). At an R or B site, with I the raw frame and all
+positions mirrored::
+
+    lH  = 2 I(y, x) − I(y, x−2) − I(y, x+2)
+    gH  = |I(y, x−1) − I(y, x+1)| + |lH|
+    eH  = 2 (I(y, x−1) + I(y, x+1)) + lH                 (four times the estimate)
+    lV, gV and eV likewise along the column
+    S   = 2 eH          if gH + T < gV                    (horizontal)
+        = 2 eV          if gV + T < gH                    (vertical)
+        = eH + eV       otherwise                         (mean)
+    G(y, x) = clamp((S + 4) >> 3)
+
+gH and gV are below 2^14 and T is 14 bits, so the decision is the same in
+fixed and floating point. The decision of every R and B site is counted in
+STAT_GREEN_H or STAT_GREEN_V, or in neither for the mean.
+
+Red and blue
+~~~~~~~~~~~~
+
+The stage reads the raw frame I and the green plane G in a 3 x 3 window and
+writes G with the two color differences Cr = R − G and Cb = B − G, each a
+13-bit two's complement value. With D(y, x) = I(y, x) − G(y, x) at an R or B
+site:
+
+- At a G site the difference of the color found in the same row is
+  (D(y, x−1) + D(y, x+1) + 1) >> 1, and the difference of the other color is
+  (D(y−1, x) + D(y+1, x) + 1) >> 1.
+- At an R site Cr = D(y, x). Cb comes from the four diagonal B sites::
+
+      dD1 = |I(y−1, x−1) − I(y+1, x+1)| + |2 G(y, x) − G(y−1, x−1) − G(y+1, x+1)|
+      dD2 = |I(y−1, x+1) − I(y+1, x−1)| + |2 G(y, x) − G(y−1, x+1) − G(y+1, x−1)|
+      S1  = D(y−1, x−1) + D(y+1, x+1);   S2 = D(y−1, x+1) + D(y+1, x−1)
+      Cb  = (S1 + 1) >> 1          if dD1 + T < dD2
+          = (S2 + 1) >> 1          if dD2 + T < dD1
+          = (S1 + S2 + 2) >> 2     otherwise
+
+- At a B site Cb = D(y, x) and Cr is the mirror case of the above.
+
+The differences need no clamp, because every mean of values in −4095..4095
+stays in that range. The diagonal gradients use the rounded G, so a
+floating-point model may decide differently. Such a model takes the green and
+diagonal decisions from this one.
+
+Chroma filter
+~~~~~~~~~~~~~
+
+For the pixel (y, x) with center values Gc, Crc and Cbc, the 25 taps are the
+chroma entries at (my(y + dy), mx(x + dx)) for dy, dx in {−4, −2, 0, 2, 4}::
+
+    s   = max(SIGMA_C(Gc), 16)
+          SIGMA_C: k = Gc >> 8, f = Gc & 255,
+          (256 CNOISE[k] + (CNOISE[k+1] − CNOISE[k]) f + 128) >> 8
+    d   = |Cr(tap) − Crc| + |Cb(tap) − Cbc|                  (14 bits)
+    v   = RATIO(d, s) = (d r + 2^(e+2)) >> (e+3),  e = msb(s), r = RCP(NORM(s))
+    WR  = 0                                                   if v ≥ 4096
+        = (256 CRANGE[k] + (CRANGE[k+1] − CRANGE[k]) f + 8) >> 4   otherwise,
+          k = v >> 8, f = v & 255, CRANGE[16] = 0
+    w   = CSW[class(dy, dx)] WR                               (20 bits)
+    w   = max(w, 1) for the center tap
+    SW  = sum of w over the 25 taps                           (25 bits, never zero)
+    SR  = sum of w Cr(tap);  SB = sum of w Cb(tap)            (signed)
+    Cr' = sign(SR) min(4095, (|SR| q + 2^(e'+16)) >> (e'+17)),  q = RCP(NORM(SW)), e' = msb(SW)
+    Cb' likewise from SB
+    R   = clamp(Gc + Cr');  B = clamp(Gc + Cb');  G = Gc
+
+RCP and NORM are the reciprocal table and normalization of ``stn_top``'s
+design specification (section Arithmetic), and RATIO is its ratio index with a
+14-bit difference. v = 4096 is a chroma distance of four sigma, so CRANGE[k]
+is the weight at k/4 sigma and the weight falls linearly to zero at four
+sigma. The center weight is forced to at least one, so SW is never zero and a
+pixel whose neighbours all differ by more than four sigma keeps its own
+differences. With CHROMA_EN clear, R = clamp(Gc + Crc) and B = clamp(Gc + Cbc)
+with the same latency.
+
+Rates
+-----
+
+A stage streams a row at P pixels per clock with no gap and starts the next
+row in the following clock when that row is ready. Each stage does exactly H
+rows per frame, and a frame's last rows need only mirrors of rows already
+held, so back-to-back frames keep full rate when both of these hold:
+
+- H ≥ 12, because a shorter frame would need a third context while the
+  previous frame drains.
+- W/P ≥ 40 clocks, the longest stage latency from a ring read to the write
+  of its result (``stn_dm_chroma`` into the output FIFO). A stage cannot start
+  a row before the row above it has left the previous stage's pipeline.
+
+Frames that miss either limit are processed bit-exact at a lower rate.
+
+Row flow
+--------
+
+Rows are the unit of flow control. A ring holds a row RAM per row (through
+``stn_ram_sp``), each touched at most once per clock, and counts rows with
+free-running ``CNT_W``-bit counters of allocated, completed and released rows.
+Row n of the ring's stream (counted across frames) sits in ring row n mod ROWS.
+
+============ ========= ======= ============================ ========================================
+Ring         Rows      Window  Producer                     Consumer
+============ ========= ======= ============================ ========================================
+raw          8         5 rows  ingress                      ``stn_dm_green``
+interp       5         3 rows  ``stn_dm_green``             ``stn_dm_rb``
+chroma       11        9 rows  ``stn_dm_rb``                ``stn_dm_chroma``
+============ ========= ======= ============================ ========================================
+
+A consumer with window half-height K starts output row r of a frame when all
+of these hold:
+
+- rows 0 to min(r + K, H − 1) of the frame are complete in its ring,
+- the consumer's output has room: the next ring has a free row (allocated
+  minus released is below its size), and the row is allocated there in the
+  same clock. The chroma ring's consumer has no next ring and instead issues
+  each beat only against a credit from ``stn_dm_out`` (below).
+
+It then reads the row's W/P beats, one per clock, each beat reading the same
+entry of 2K + 1 ring rows. Row r + i of the window (i = −K..K) is frame row
+my(r + i). Each distinct row is read once and the mirror is done by a row
+select after the RAM, so no row RAM sees two accesses in one clock. Column
+mirroring is done in the consumer's window registers from the neighbouring
+beats, never by extra RAM reads. When row r is done, ring rows up to frame
+row r − K are released, and when row H − 1 is done every row of the frame is
+released. In unstalled flow green runs output row r while input row r + 3
+arrives, red and blue while input row r + 5 arrives and the chroma filter
+while input row r + 10 arrives.
+
+The raw ring allocates a row when the ingress writes the row's first beat, and
+``ing`` is held off (``ring_ready`` low) at the first beat of a row while no
+row is free. The interp and chroma rings are allocated by their producers'
+row starts (``src_alloc``), so a write to them is never refused.
+
+Every ring row keeps the frame context bit and the input row's flag, written
+with the row. The consumer takes the frame's geometry and every other field
+from the context of the frame's row 0, and carries the context bit and the
+center row's flag through its pipeline into the next ring.
+
+Output and credits
+~~~~~~~~~~~~~~~~~~
+
+``stn_dm_out`` holds DM_OUT_DEPTH (40) output beats in flops. It keeps a count
+of free entries that are not reserved, and reserves one when the chroma ring
+issues a read (``ring_issue``). ``out_credit`` is high when that count, after
+this cycle's issue and pop, is above zero. A reserved beat always finds its
+entry, so downstream backpressure pauses the chroma ring's reads and no stall
+reaches the filter pipeline. The filter's latency from issue to the FIFO write
+is below DM_OUT_DEPTH − 4 clocks, so the FIFO never limits an unstalled
+stream.
+
+Frame contexts
+--------------
+
+``stn_dm_regs`` keeps the programmed registers, one snapshot and two frame
+contexts, each a ``DM_CFG_W``-bit vector laid out by the ``DM_CFG_*``
+offsets. Legal frames take contexts in turn (frame n of the legal frames since
+reset uses context n mod 2). Both contexts go to every unit on ``regs_cfg``,
+and a unit picks one with the context bit that travels with its data. A
+context is never rewritten while rows of its frame are in the block, because
+it closes only when ``stn_dm_out`` has sent the frame's last beat
+(``out_frame_done``).
+
+The start of frame follows ``stn_top``: ``ing_sof_req`` rises when a frame's
+first beat waits at the head of the ingress, the snapshot is taken in the next
+cycle, and ``regs_sof_ack`` answers with ``regs_sof_drop`` (illegal geometry)
+or with ``regs_sof_ctx`` once a context is free. Statistics are counted per
+context and latched with FRAME_STATUS when the context closes.
+
+Unit interfaces
+---------------
+
+Every unit has the parameters PIXELS_PER_CLOCK and MAX_WIDTH, which size the
+include file, ``clk`` and the synchronized ``rst_n``. A signal is named after
+the unit that drives it (``ring_*`` for a ring). A valid/ready pair moves a
+transfer in every cycle in which both are high, and a pulse is high for one
+cycle. Pixel p of a beat sits in bits [p·PW +: PW] for an entry of PW bits.
+Window row i (i = 0 at the top, frame row my(r + i − K)) of a window sits in
+bits [i·P·PW +: P·PW].
+
+stn_ingress
+~~~~~~~~~~~
+
+As in ``stn_top``, with the context geometry on ``regs_geometry`` (two
+``GEOMETRY_W`` fields, context c at [c·GEOMETRY_W +: GEOMETRY_W], width in
+the low 14 bits and height above). ``band_ready`` is the raw ring's
+``ring_ready``.
+
+stn_dm_ring
+~~~~~~~~~~~
+
+Parameters ROWS, HALF (K), PW (entry bits per pixel) and EXT_ALLOC (0 for the
+raw ring, 1 for the others).
+
+================== ===== ================= ====================================================
+Signal             Dir   Width             Meaning
+================== ===== ================= ====================================================
+regs_cfg           in    2·DM_CFG_W        both contexts, geometry read
+src_valid          in    1                 beat written
+ring_ready         out   1                 with EXT_ALLOC = 0, low at a row's first beat while
+                                           no row is free; else always high
+src_data           in    P·PW
+src_ctx            in    1                 frame context of the row
+src_sof            in    1                 first beat of a frame
+src_eol            in    1                 last beat of a row
+src_flag           in    1                 with ``src_eol``: the row is flagged
+src_alloc          in    1                 pulse, the producer has started a row (EXT_ALLOC = 1)
+ring_free          out   1                 level, a row can be allocated this cycle
+dst_free           in    1                 level, the consumer's next ring has a free row
+ring_alloc         out   1                 pulse, a row read starts (to the next ring's
+                                           ``src_alloc``)
+dst_ready          in    1                 a beat may be read this cycle (1 except for the chroma
+                                           ring, where it is ``out_credit``)
+ring_issue         out   1                 pulse, a beat was read
+ring_valid         out   1                 window beat, RING_RD_LAT clocks after its issue
+ring_data          out   (2K+1)·P·PW       window, row i = frame row my(r + i − K)
+ring_ctx           out   1
+ring_sof           out   1                 first beat of a frame
+ring_sol           out   1                 first beat of a row
+ring_eol           out   1                 last beat of a row
+ring_eof           out   1                 last beat of a frame
+ring_flag          out   1                 the center row is flagged
+ring_odd           out   1                 the center row r is odd
+================== ===== ================= ====================================================
+
+stn_dm_green, stn_dm_rb, stn_dm_chroma
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each takes ``regs_cfg`` and the ``ring_*`` window of its input ring and has a
+fixed latency from ``ring_valid`` to its output, except that the chroma filter
+may hold up to two window beats while it waits for the beats to their right.
+Its outputs are ``<unit>_valid``, ``<unit>_data``, ``<unit>_ctx``,
+``<unit>_sof``, ``<unit>_eol``, ``<unit>_eof`` and ``<unit>_flag`` (with
+``_eol``), with ``green``, ``rb`` and ``chroma`` as the unit names. Green and
+red-blue write the next ring (their ``_valid`` is its ``src_valid``), so
+``_eof`` is left unconnected there.
+
+================== =============== ==========================================================
+Unit               Output pixel    Format
+================== =============== ==========================================================
+stn_dm_green       24 bits         raw in [11:0], G in [23:12]
+stn_dm_rb          38 bits         G in [11:0], Cr in [24:12], Cb in [37:25]
+stn_dm_chroma      36 bits         R in [11:0], G in [23:12], B in [35:24]
+================== =============== ==========================================================
+
+``stn_dm_green`` also reports its decisions: ``green_stat_valid`` (with each
+output beat), ``green_stat_ctx``, ``green_stat_h`` and ``green_stat_v`` (P
+bits each, bit p set when pixel p is an R or B site that took the horizontal
+or vertical estimate).
+
+stn_dm_out
+~~~~~~~~~~
+
+================== ===== ================= ====================================================
+Signal             Dir   Width             Meaning
+================== ===== ================= ====================================================
+ring_issue         in    1                 the chroma ring read a beat
+out_credit         out   1                 a beat may be read
+chroma_*           in    —                 filtered beats, never refused
+m_axis_*           out   —                 output stream, ``tuser`` and ``tlast`` low while
+                                           ``tvalid`` is low
+out_frame_done     out   1                 pulse, the frame's last beat was accepted
+out_done_ctx       out   1                 with ``out_frame_done``
+out_row_flag       out   1                 pulse, the last beat of a flagged row was accepted
+out_flag_ctx       out   1                 with ``out_row_flag``
+================== ===== ================= ====================================================
+
+stn_dm_regs
+~~~~~~~~~~~
+
+================== ===== ================= ====================================================
+Signal             Dir   Width             Meaning
+================== ===== ================= ====================================================
+p*                 —     —                 APB4 slave
+regs_cfg           out   2·DM_CFG_W        both contexts
+ing_sof_req        in    1                 as in ``stn_top``
+ing_sof_missing    in    1
+regs_sof_ack       out   1
+regs_sof_drop      out   1
+regs_sof_ctx       out   1
+ing_err            in    4                 pulses, bit order of ERR_STATUS[3:0]
+ing_err_ctx        in    1
+ing_cfg_err        in    1
+ing_in_frame       in    1
+green_stat_*       in    —                 decisions
+out_frame_done     in    1                 closes the context ``out_done_ctx``
+out_done_ctx       in    1
+out_row_flag       in    1
+out_flag_ctx       in    1
+irq_frame_done     out   1
+irq_error          out   1
+================== ===== ================= ====================================================
