@@ -263,7 +263,7 @@ ring_alloc         out   1                 pulse, a row read starts (to the next
 dst_ready          in    1                 a beat may be read this cycle (1 except for the chroma
                                            ring, where it is ``out_credit``)
 ring_issue         out   1                 pulse, a beat was read
-ring_valid         out   1                 window beat, RING_RD_LAT clocks after its issue
+ring_valid         out   1                 window beat, DM_RING_RD_LAT (2) clocks after the issue
 ring_data          out   (2K+1)·P·PW       window, row i = frame row my(r + i − K)
 ring_ctx           out   1
 ring_sof           out   1                 first beat of a frame

@@ -25,6 +25,7 @@ localparam DM_CHROMA_ROWS   = 11;
 localparam DM_GREEN_HALF    = 2;                         // window rows above and below the center
 localparam DM_RB_HALF       = 1;
 localparam DM_CHROMA_HALF   = 4;
+localparam DM_RING_RD_LAT   = 2;                         // ring_issue to ring_valid, clocks
 localparam DM_MIN_FULL_H    = 12;                        // shortest frame at full rate back to back
 localparam DM_MAX_STAGE_LAT = 40;                        // full rate needs W/P at least this
 
