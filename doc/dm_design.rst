@@ -62,36 +62,44 @@ positions mirrored::
     S   = 2 eH          if gH + T < gV                    (horizontal)
         = 2 eV          if gV + T < gH                    (vertical)
         = eH + eV       otherwise                         (mean)
-    G(y, x) = clamp((S + 4) >> 3)
+    G8(y, x) = min(max(S, 0), 32760)                      (green in eighths, 15 bits)
+    G(y, x)  = (G8(y, x) + 4) >> 3                        (= clamp((S + 4) >> 3))
 
-gH and gV are below 2^14 and T is 14 bits, so the decision is the same in
-fixed and floating point. The decision of every R and B site is counted in
-STAT_GREEN_H or STAT_GREEN_V, or in neither for the mean.
+At a G site G8(y, x) = 8 I(y, x). gH and gV are below 2^14 and T is 14 bits,
+so the decision is the same in fixed and floating point. The decision of every
+R and B site is counted in STAT_GREEN_H or STAT_GREEN_V, or in neither for the
+mean. The interp ring keeps G8, so red and blue work from the unrounded
+estimate, while the output G and the diagonal gradients use the rounded G.
 
 Red and blue
 ~~~~~~~~~~~~
 
-The stage reads the raw frame I and the green plane G in a 3 x 3 window and
-writes G with the two color differences Cr = R − G and Cb = B − G, each a
-13-bit two's complement value. With D(y, x) = I(y, x) − G(y, x) at an R or B
-site:
+The stage reads the raw frame I and the green plane G8 in a 3 x 3 window and
+writes the rounded G with the two color differences Cr = R − G and Cb = B − G
+in quarters of a DN, each a 15-bit two's complement value. With
+D8(y, x) = 8 I(y, x) − G8(y, x), a 16-bit signed difference in eighths:
 
 - At a G site the difference of the color found in the same row is
-  (D(y, x−1) + D(y, x+1) + 1) >> 1, and the difference of the other color is
-  (D(y−1, x) + D(y+1, x) + 1) >> 1.
-- At an R site Cr = D(y, x). Cb comes from the four diagonal B sites::
+  (D8(y, x−1) + D8(y, x+1) + 2) >> 2, and the difference of the other color is
+  (D8(y−1, x) + D8(y+1, x) + 2) >> 2.
+- At an R site Cr = (D8(y, x) + 1) >> 1. Cb comes from the four diagonal B
+  sites, with G the rounded green::
 
       dD1 = |I(y−1, x−1) − I(y+1, x+1)| + |2 G(y, x) − G(y−1, x−1) − G(y+1, x+1)|
       dD2 = |I(y−1, x+1) − I(y+1, x−1)| + |2 G(y, x) − G(y−1, x+1) − G(y+1, x−1)|
-      S1  = D(y−1, x−1) + D(y+1, x+1);   S2 = D(y−1, x+1) + D(y+1, x−1)
-      Cb  = (S1 + 1) >> 1          if dD1 + T < dD2
-          = (S2 + 1) >> 1          if dD2 + T < dD1
-          = (S1 + S2 + 2) >> 2     otherwise
+      S1  = D8(y−1, x−1) + D8(y+1, x+1);   S2 = D8(y−1, x+1) + D8(y+1, x−1)
+      Cb  = (S1 + 2) >> 2          if dD1 + T < dD2
+          = (S2 + 2) >> 2          if dD2 + T < dD1
+          = (S1 + S2 + 4) >> 3     otherwise
 
-- At a B site Cb = D(y, x) and Cr is the mirror case of the above.
+- At a B site Cb = (D8(y, x) + 1) >> 1 and Cr is the mirror case of the above.
 
-The differences need no clamp, because every mean of values in −4095..4095
-stays in that range. The diagonal gradients use the rounded G, so a
+The differences need no clamp, because every mean of values in −16380..16380
+stays in that range. Carrying green in eighths and the differences in quarters
+keeps the rounding error of Cr and Cb at an eighth of a DN. The range weights of
+the chroma filter amplify an error of their inputs, and with integer
+differences the error against a floating-point model reached several DN at
+some range tables. The diagonal gradients use the rounded G, so a
 floating-point model may decide differently. Such a model takes the green and
 diagonal decisions from this one.
 
@@ -104,27 +112,29 @@ chroma entries at (my(y + dy), mx(x + dx)) for dy, dx in {−4, −2, 0, 2, 4}::
     s   = max(SIGMA_C(Gc), 16)
           SIGMA_C: k = Gc >> 8, f = Gc & 255,
           (256 CNOISE[k] + (CNOISE[k+1] − CNOISE[k]) f + 128) >> 8
-    d   = |Cr(tap) − Crc| + |Cb(tap) − Cbc|                  (14 bits)
-    v   = RATIO(d, s) = (d r + 2^(e+2)) >> (e+3),  e = msb(s), r = RCP(NORM(s))
+    d   = |Cr(tap) − Crc| + |Cb(tap) − Cbc|                  (quarters of a DN, 16 bits)
+    v   = (d r + 2^(e+4)) >> (e+5),  e = msb(s), r = RCP(NORM(s))
     WR  = 0                                                   if v ≥ 4096
         = (256 CRANGE[k] + (CRANGE[k+1] − CRANGE[k]) f + 8) >> 4   otherwise,
           k = v >> 8, f = v & 255, CRANGE[16] = 0
     w   = CSW[class(dy, dx)] WR                               (20 bits)
     w   = max(w, 1) for the center tap
     SW  = sum of w over the 25 taps                           (25 bits, never zero)
-    SR  = sum of w Cr(tap);  SB = sum of w Cb(tap)            (signed)
-    Cr' = sign(SR) min(4095, (|SR| q + 2^(e'+16)) >> (e'+17)),  q = RCP(NORM(SW)), e' = msb(SW)
+    SR  = sum of w Cr(tap);  SB = sum of w Cb(tap)            (signed, 40 bits)
+    Cr' = sign(SR) min(4095, (|SR| q + 2^(e'+18)) >> (e'+19)),  q = RCP(NORM(SW)), e' = msb(SW)
     Cb' likewise from SB
     R   = clamp(Gc + Cr');  B = clamp(Gc + Cb');  G = Gc
 
 RCP and NORM are the reciprocal table and normalization of ``stn_top``'s
-design specification (section Arithmetic), and RATIO is its ratio index with a
-14-bit difference. v = 4096 is a chroma distance of four sigma, so CRANGE[k]
-is the weight at k/4 sigma and the weight falls linearly to zero at four
-sigma. The center weight is forced to at least one, so SW is never zero and a
+design specification (section Arithmetic). v is its ratio index of d/4
+against s, computed without dropping the quarters: ``stn_ratio`` with
+PRE_SHIFT 2. v = 4096 is a chroma distance of four sigma, so CRANGE[k] is the
+weight at k/4 sigma and the weight falls linearly to zero at four sigma. The
+normalization takes the weighted mean of quarters and rounds it once to whole
+DN. The center weight is forced to at least one, so SW is never zero and a
 pixel whose neighbours all differ by more than four sigma keeps its own
-differences. With CHROMA_EN clear, R = clamp(Gc + Crc) and B = clamp(Gc + Cbc)
-with the same latency.
+differences. With CHROMA_EN clear, R = clamp(Gc + ((Crc + 2) >> 2)) and
+B = clamp(Gc + ((Cbc + 2) >> 2)) with the same latency.
 
 Rates
 -----
@@ -289,8 +299,8 @@ red-blue write the next ring (their ``_valid`` is its ``src_valid``), so
 ================== =============== ==========================================================
 Unit               Output pixel    Format
 ================== =============== ==========================================================
-stn_dm_green       24 bits         raw in [11:0], G in [23:12]
-stn_dm_rb          38 bits         G in [11:0], Cr in [24:12], Cb in [37:25]
+stn_dm_green       27 bits         raw in [11:0], G8 in [26:12]
+stn_dm_rb          42 bits         G in [11:0], Cr in [26:12], Cb in [41:27]
 stn_dm_chroma      36 bits         R in [11:0], G in [23:12], B in [35:24]
 ================== =============== ==========================================================
 

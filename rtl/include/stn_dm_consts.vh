@@ -5,9 +5,10 @@
 /* verilator lint_off UNUSEDPARAM */
 
 // PIXEL ENTRIES
-localparam DM_DIFF_W        = PIX_W + 1;                 // signed color difference
+localparam DM_G8_W          = PIX_W + 3;                 // green in eighths of a DN
+localparam DM_DIFF_W        = PIX_W + 3;                 // signed color difference in quarters of a DN
 localparam DM_RAW_PW        = PIX_W;                     // raw ring, per pixel
-localparam DM_INTERP_PW     = 2 * PIX_W;                 // interp ring: {G, raw}
+localparam DM_INTERP_PW     = PIX_W + DM_G8_W;           // interp ring: {G8, raw}
 localparam DM_CHROMA_PW     = PIX_W + 2 * DM_DIFF_W;     // chroma ring: {Cb, Cr, G}
 localparam DM_RGB_W         = 3 * PIX_W;                 // output pixel: {B, G, R}
 
@@ -40,7 +41,8 @@ localparam DM_CNOISE_N      = 17;
 localparam DM_CNOISE_WW     = 12;
 localparam DM_CRANGE_N      = 16;                        // knot 16 is zero
 localparam DM_CRANGE_WW     = 8;
-localparam DM_CDIST_W       = PIX_W + 2;                 // |dCr| + |dCb|
+localparam DM_CDIST_W       = DM_DIFF_W + 1;             // |dCr| + |dCb|, quarters of a DN
+localparam DM_CDIST_SHIFT   = 2;                         // the distance's fraction bits
 localparam DM_CTAPS         = 25;
 
 // FRAME CONTEXT LAYOUT (one context, LSB first); geometry matches GEOMETRY_W
