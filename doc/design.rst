@@ -296,7 +296,8 @@ stn_ingress
 Signal             Dir   Width     Meaning
 ================== ===== ========= ==========================================================
 s_axis_*           in    —         input stream
-regs_cfg           in    2·CFG_W   both contexts
+regs_geometry      in    2·27      geometry of both contexts, context c in bits
+                                   [27c+26:27c], width in [13:0] of it, height above
 ing_sof_req        out   1         level, a frame's first beat is waiting
 ing_sof_missing    out   1         with the request: the beat has no ``tuser``
 regs_sof_ack       in    1         pulse, request answered

@@ -86,101 +86,102 @@ module stn_top #(
     );
 
     // REGISTERS AND FRAME CONTROL
-    wire [NUM_CTX*CFG_W-1:0] regs_cfg;
-    wire                     regs_sof_ack;
-    wire                     regs_sof_drop;
-    wire                     regs_sof_ctx;
-    wire                     regs_frame_start;
-    wire                     regs_frame_ctx;
-    wire                     regs_spec_stop;
-    wire                     regs_flush;
+    wire [     NUM_CTX*CFG_W-1:0] regs_cfg;
+    wire [NUM_CTX*GEOMETRY_W-1:0] regs_geometry;
+    wire                          regs_sof_ack;
+    wire                          regs_sof_drop;
+    wire                          regs_sof_ctx;
+    wire                          regs_frame_start;
+    wire                          regs_frame_ctx;
+    wire                          regs_spec_stop;
+    wire                          regs_flush;
 
     // INGRESS
-    wire                     ing_sof_req;
-    wire                     ing_sof_missing;
-    wire                     ing_valid;
-    wire                     band_ready;
-    wire [       BEAT_W-1:0] ing_data;
-    wire                     ing_ctx;
-    wire                     ing_sof;
-    wire                     ing_eol;
-    wire                     ing_eof;
-    wire                     ing_flag;
-    wire [              3:0] ing_err;
-    wire                     ing_err_ctx;
-    wire                     ing_cfg_err;
-    wire                     ing_in_frame;
+    wire                          ing_sof_req;
+    wire                          ing_sof_missing;
+    wire                          ing_valid;
+    wire                          band_ready;
+    wire [            BEAT_W-1:0] ing_data;
+    wire                          ing_ctx;
+    wire                          ing_sof;
+    wire                          ing_eol;
+    wire                          ing_eof;
+    wire                          ing_flag;
+    wire [                   3:0] ing_err;
+    wire                          ing_err_ctx;
+    wire                          ing_cfg_err;
+    wire                          ing_in_frame;
 
     // BAND
-    wire                     band_fill_ready;
-    wire [        CNT_W-1:0] band_ref_released;
-    wire                     band_cp_valid;
-    wire [    2*ENTRY_W-1:0] band_cp_data;
-    wire                     band_cp_eol;
-    wire                     band_cp_sof;
-    wire                     band_cp_ctx;
-    wire                     band_rp_valid;
-    wire [    2*ENTRY_W-1:0] band_rp_data;
-    wire                     band_rp_eol;
-    wire                     band_rp_poison;
-    wire [       BLOCK_AW:0] band_vec_raddr;
-    wire [        CNT_W-1:0] band_vec_done;
-    wire                     band_win_valid;
-    wire [        WIN_W-1:0] band_win_data;
-    wire [       SIDE_W-1:0] band_win_side;
+    wire                          band_fill_ready;
+    wire [             CNT_W-1:0] band_ref_released;
+    wire                          band_cp_valid;
+    wire [         2*ENTRY_W-1:0] band_cp_data;
+    wire                          band_cp_eol;
+    wire                          band_cp_sof;
+    wire                          band_cp_ctx;
+    wire                          band_rp_valid;
+    wire [         2*ENTRY_W-1:0] band_rp_data;
+    wire                          band_rp_eol;
+    wire                          band_rp_poison;
+    wire [            BLOCK_AW:0] band_vec_raddr;
+    wire [             CNT_W-1:0] band_vec_done;
+    wire                          band_win_valid;
+    wire [             WIN_W-1:0] band_win_data;
+    wire [            SIDE_W-1:0] band_win_side;
 
     // MOTION SEARCH
-    wire [        CNT_W-1:0] me_cp_done;
-    wire [        CNT_W-1:0] me_rp_done;
-    wire [  VEC_ENTRY_W-1:0] me_vec_rdata;
-    wire [        CNT_W-1:0] me_vec_rows;
-    wire                     me_sad_valid;
-    wire                     me_sad_ctx;
-    wire [        SAD_W-1:0] me_sad_value;
-    wire                     me_poison;
-    wire                     me_poison_ctx;
+    wire [             CNT_W-1:0] me_cp_done;
+    wire [             CNT_W-1:0] me_rp_done;
+    wire [       VEC_ENTRY_W-1:0] me_vec_rdata;
+    wire [             CNT_W-1:0] me_vec_rows;
+    wire                          me_sad_valid;
+    wire                          me_sad_ctx;
+    wire [             SAD_W-1:0] me_sad_value;
+    wire                          me_poison;
+    wire                          me_poison_ctx;
 
     // SPATIAL FILTER
-    wire                     snr_valid;
-    wire [       BEAT_W-1:0] snr_data;
-    wire [       SIDE_W-1:0] snr_side;
+    wire                          snr_valid;
+    wire [            BEAT_W-1:0] snr_data;
+    wire [            SIDE_W-1:0] snr_side;
 
     // TEMPORAL BLEND
-    wire                     tnr_credit;
-    wire                     tnr_wr_valid;
-    wire [       BEAT_W-1:0] tnr_wr_data;
-    wire                     tnr_wr_ctx;
-    wire                     tnr_wr_sof;
-    wire                     tnr_wr_eol;
-    wire                     tnr_wr_eof;
-    wire                     tnr_wr_flag;
-    wire                     tnr_fb_valid;
-    wire [              2:0] tnr_fb_count;
-    wire                     tnr_fb_ctx;
-    wire                     tnr_frame_done;
-    wire                     tnr_frame_ctx;
+    wire                          tnr_credit;
+    wire                          tnr_wr_valid;
+    wire [            BEAT_W-1:0] tnr_wr_data;
+    wire                          tnr_wr_ctx;
+    wire                          tnr_wr_sof;
+    wire                          tnr_wr_eol;
+    wire                          tnr_wr_eof;
+    wire                          tnr_wr_flag;
+    wire                          tnr_fb_valid;
+    wire [                   2:0] tnr_fb_count;
+    wire                          tnr_fb_ctx;
+    wire                          tnr_frame_done;
+    wire                          tnr_frame_ctx;
 
     // WRITEBACK
-    wire [       FREE_W-1:0] wr_in_free;
-    wire [     2*FSEQ_W-1:0] wr_buf_seq;
-    wire [   2*HEIGHT_W-1:0] wr_buf_rows;
-    wire                     wr_bad_ack;
-    wire                     wr_bad_bit;
-    wire                     wr_frame_done;
-    wire                     wr_frame_ctx;
-    wire                     wr_err;
-    wire                     wr_err_ctx;
+    wire [            FREE_W-1:0] wr_in_free;
+    wire [          2*FSEQ_W-1:0] wr_buf_seq;
+    wire [        2*HEIGHT_W-1:0] wr_buf_rows;
+    wire                          wr_bad_ack;
+    wire                          wr_bad_bit;
+    wire                          wr_frame_done;
+    wire                          wr_frame_ctx;
+    wire                          wr_err;
+    wire                          wr_err_ctx;
 
     // REFERENCE FETCH
-    wire                     rd_fill_valid;
-    wire [      ENTRY_W-1:0] rd_fill_data;
-    wire                     rd_fill_eol;
-    wire                     rd_fill_poison;
-    wire                     rd_bad_req;
-    wire                     rd_bad_buf;
-    wire [     HEIGHT_W-1:0] rd_bad_row;
-    wire                     rd_busy;
-    wire                     rd_err;
+    wire                          rd_fill_valid;
+    wire [           ENTRY_W-1:0] rd_fill_data;
+    wire                          rd_fill_eol;
+    wire                          rd_fill_poison;
+    wire                          rd_bad_req;
+    wire                          rd_bad_buf;
+    wire [          HEIGHT_W-1:0] rd_bad_row;
+    wire                          rd_busy;
+    wire                          rd_err;
 
     stn_regs #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
@@ -235,6 +236,16 @@ module stn_top #(
         .irq_error       (irq_error)
     );
 
+    // Context geometry for the ingress
+    genvar ctx;
+    generate
+        for (ctx = 0; ctx < NUM_CTX; ctx = ctx + 1) begin : g_geometry
+            assign regs_geometry[ctx*GEOMETRY_W+:GEOMETRY_W] = {
+                regs_cfg[ctx*CFG_W+CFG_HEIGHT_LSB+:HEIGHT_W], regs_cfg[ctx*CFG_W+CFG_WIDTH_LSB+:WIDTH_W]
+            };
+        end
+    endgenerate
+
     stn_ingress #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
@@ -248,7 +259,7 @@ module stn_top #(
         .s_axis_tdata   (s_axis_tdata),
         .s_axis_tuser   (s_axis_tuser),
         .s_axis_tlast   (s_axis_tlast),
-        .regs_cfg       (regs_cfg),
+        .regs_geometry  (regs_geometry),
         .ing_sof_req    (ing_sof_req),
         .ing_sof_missing(ing_sof_missing),
         .regs_sof_ack   (regs_sof_ack),

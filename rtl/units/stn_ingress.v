@@ -12,7 +12,7 @@ module stn_ingress #(
     s_axis_tdata,
     s_axis_tuser,
     s_axis_tlast,
-    regs_cfg,
+    regs_geometry,
     ing_sof_req,
     ing_sof_missing,
     regs_sof_ack,
@@ -61,10 +61,7 @@ module stn_ingress #(
     input wire [BEAT_W-1:0] s_axis_tdata;
     input wire s_axis_tuser;
     input wire s_axis_tlast;
-    // Only the geometry of a granted context is read here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [NUM_CTX*CFG_W-1:0] regs_cfg;
-    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [NUM_CTX*GEOMETRY_W-1:0] regs_geometry;
     output wire ing_sof_req;
     output reg ing_sof_missing;
     input wire regs_sof_ack;
@@ -154,8 +151,8 @@ module stn_ingress #(
     assign ing_sof_req = (req_state == R_REQ);
 
     // Geometry of the context named by the ack, loaded in the same edge as the ack.
-    wire [WIDTH_W-1:0] ack_width = regs_cfg[regs_sof_ctx*CFG_W+CFG_WIDTH_LSB+:WIDTH_W];
-    wire [HEIGHT_W-1:0] ack_height = regs_cfg[regs_sof_ctx*CFG_W+CFG_HEIGHT_LSB+:HEIGHT_W];
+    wire [WIDTH_W-1:0] ack_width = regs_geometry[regs_sof_ctx*GEOMETRY_W+:WIDTH_W];
+    wire [HEIGHT_W-1:0] ack_height = regs_geometry[regs_sof_ctx*GEOMETRY_W+WIDTH_W+:HEIGHT_W];
     // Legal widths are multiples of four and at most MAX_WIDTH.
     /* verilator lint_off UNUSEDSIGNAL */
     wire [WIDTH_W-1:0] ack_beats = ack_width >> PPC_SHIFT;
