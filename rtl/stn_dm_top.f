@@ -1,0 +1,17 @@
++incdir+rtl/include
+rtl/common/stn_reset_sync.v
+rtl/common/stn_fifo.v
+rtl/common/stn_ram_sp.v
+rtl/common/stn_rcp_rom.v
+rtl/common/stn_recip.v
+rtl/common/stn_lut_interp.v
+rtl/common/stn_ratio.v
+rtl/units/stn_ingress.v
+rtl/units/stn_regs_lut.v
+rtl/units/stn_dm_regs.v
+rtl/units/stn_dm_ring.v
+rtl/units/stn_dm_green.v
+rtl/units/stn_dm_rb.v
+rtl/units/stn_dm_chroma.v
+rtl/units/stn_dm_out.v
+rtl/stn_dm_top.v
