@@ -17,6 +17,14 @@ P_reads16   := MAX_READS=16
 P_range1    := SEARCH_RANGE=1
 P_range3    := SEARCH_RANGE=3
 
+# Demosaic block: its file list and shipped builds
+DM_RTL_LIST    := rtl/stn_dm_top.f
+DM_BUILDS      := dm_default dm_ppc2 dm_width256 dm_width8192
+P_dm_default   :=
+P_dm_ppc2      := PIXELS_PER_CLOCK=2
+P_dm_width256  := MAX_WIDTH=256
+P_dm_width8192 := MAX_WIDTH=8192
+
 .PHONY: all ci lint lint-verilator lint-slang format test elab formal coverage synth mutants clean
 
 all: lint test elab
@@ -32,6 +40,11 @@ lint-verilator:
 	  echo "verilator lint: $$b"; \
 	  verilator --lint-only -Wall -Irtl/include rtl/stn_lint.vlt -f $(RTL_LIST) $(MACROS) --top-module stn_top $$params; \
 	done
+	@set -e; for b in $(DM_BUILDS); do \
+	  params=""; for p in $$(make -s --no-print-directory print-params B=$$b); do params="$$params -G$$p"; done; \
+	  echo "verilator lint: $$b"; \
+	  verilator --lint-only -Wall -Irtl/include rtl/stn_lint.vlt -f $(DM_RTL_LIST) $(MACROS) --top-module stn_dm_top $$params; \
+	done
 
 lint-slang:
 	@set -e; for b in $(BUILDS); do \
@@ -39,10 +52,15 @@ lint-slang:
 	  echo "slang lint: $$b"; \
 	  slang -q -Irtl/include -f $(RTL_LIST) $(MACROS) --top stn_top $$params; \
 	done
+	@set -e; for b in $(DM_BUILDS); do \
+	  params=""; for p in $$(make -s --no-print-directory print-params B=$$b); do params="$$params -G $$p"; done; \
+	  echo "slang lint: $$b"; \
+	  slang -q -Irtl/include -f $(DM_RTL_LIST) $(MACROS) --top stn_dm_top $$params; \
+	done
 
 # Verible formatting of the RTL in place, with the project's settings
 format:
-	verible-verilog-format --flagfile=rtl/verible.flags --inplace rtl/stn_top.v rtl/units/*.v rtl/common/*.v
+	verible-verilog-format --flagfile=rtl/verible.flags --inplace rtl/stn_top.v rtl/stn_dm_top.v rtl/units/*.v rtl/common/*.v
 
 print-params:
 	@echo $(P_$(B))
