@@ -18,6 +18,12 @@ elab:
 	  gatesyn lint --top stn_top --rules chip --no-latches --check-all --empty-blackboxes \
 	    -I rtl/include -f $(RTL_LIST) tools/macro_ports.v $$params; \
 	done
+	@set -e; for b in $(DM_BUILDS); do \
+	  params=""; for p in $$(make -s --no-print-directory print-params B=$$b); do params="$$params -G $$p"; done; \
+	  echo "elab: $$b"; \
+	  gatesyn lint --top stn_dm_top --rules chip --no-latches --check-all --empty-blackboxes \
+	    -I rtl/include -f $(DM_RTL_LIST) tools/macro_ports.v $$params; \
+	done
 
 # synth: the default build at the slow corner, 333 MHz
 synth:
@@ -25,6 +31,14 @@ synth:
 	STN_ROOT=$(ROOT) STN_OUT=$(BUILD)/syn STN_THREADS=$$(nproc) STN_LIBS="$(ASAP7_SLOW) $(ASAP7_MACROS)" \
 	  gatesyn tools/synth.tcl > $(BUILD)/syn/synth.log 2>&1 || (tail -40 $(BUILD)/syn/synth.log; exit 1)
 	@$(PYTHON) tools/syn_report.py $(BUILD)/syn
+
+# synth-dm: the demosaic block's default build at the slow corner, 333 MHz
+synth-dm:
+	@mkdir -p $(BUILD)/syn-dm
+	STN_ROOT=$(ROOT) STN_OUT=$(BUILD)/syn-dm STN_TOP=stn_dm_top STN_THREADS=$$(nproc) \
+	  STN_LIBS="$(ASAP7_SLOW) $(ASAP7_MACROS)" \
+	  gatesyn tools/synth.tcl > $(BUILD)/syn-dm/synth.log 2>&1 || (tail -40 $(BUILD)/syn-dm/synth.log; exit 1)
+	@$(PYTHON) tools/syn_report.py $(BUILD)/syn-dm
 
 # LAYOUT
 # PNR_LAYOUT picks a layout and its parameter overrides. The sign-off layout is units, the default
@@ -169,4 +183,4 @@ xstart: gls-list
 	@grep -q "^X start: [1-9][0-9]* cycles checked" $(GLS_DIR)/xstart/smoke_small/sim.log \
 	  || (echo "xstart: the check of unknown outputs did not run"; exit 1)
 
-.PHONY: lec syn-build syn-units lec-units gls-list gls xstart
+.PHONY: lec syn-build syn-units lec-units gls-list gls xstart synth-dm
