@@ -1,0 +1,359 @@
+// Red and blue color differences from the raw and green planes, P pixels per beat.
+module stn_dm_rb #(
+    parameter PIXELS_PER_CLOCK = 4,
+    parameter MAX_WIDTH        = 4096
+) (
+    clk,
+    rst_n,
+    regs_cfg,
+    ring_valid,
+    ring_data,
+    ring_ctx,
+    ring_sof,
+    ring_sol,
+    ring_eol,
+    ring_eof,
+    ring_flag,
+    ring_odd,
+    rb_valid,
+    rb_data,
+    rb_ctx,
+    rb_sof,
+    rb_eol,
+    rb_eof,
+    rb_flag
+);
+
+    `include "stn_dm_defs.vh"
+
+    // WINDOW
+    localparam ROWS = 2 * DM_RB_HALF + 1;
+    localparam ROW_W = DM_INTERP_BEAT_W;
+    localparam REACH = 1;  // columns either side of a pixel
+    localparam EXT_COLS = DM_PPC + 2 * REACH;
+    localparam EXT_N = ROWS * EXT_COLS;
+    localparam TOP = 0;
+    localparam MID = 1;
+    localparam BOT = 2;
+
+    // WIDTHS
+    localparam DIFF_W = DM_DIFF_W;  // signed I - G and I - I
+    localparam LAP_W = PIX_W + 2;  // signed 2 G - G - G
+    localparam PAIR_W = DIFF_W + 1;  // signed sum of two differences
+    localparam QUAD_W = PAIR_W + 1;  // signed sum of four
+
+    // STAGES (clocks after ring_valid)
+    localparam S_IN = 1;
+    localparam S_CUR = S_IN + 1;  // the next beat of the row is in S_IN
+    localparam S_WIN = S_CUR + 1;
+    localparam S_DIFF = S_WIN + 1;
+    localparam S_GRAD = S_DIFF + 1;
+    localparam S_CMP = S_GRAD + 1;
+    localparam S_OUT = S_CMP + 1;
+    localparam LATENCY = S_OUT;
+
+    // PORTS
+    input wire clk;
+    input wire rst_n;
+    input wire [NUM_CTX*DM_CFG_W-1:0] regs_cfg;
+    input wire ring_valid;
+    input wire [DM_RB_WIN_W-1:0] ring_data;
+    input wire ring_ctx;
+    input wire ring_sof;
+    input wire ring_sol;
+    input wire ring_eol;
+    input wire ring_eof;
+    input wire ring_flag;
+    input wire ring_odd;
+    output wire rb_valid;
+    output wire [DM_CHROMA_BEAT_W-1:0] rb_data;
+    output wire rb_ctx;
+    output wire rb_sof;
+    output wire rb_eol;
+    output wire rb_eof;
+    output wire rb_flag;
+
+    // FRAMING
+    reg [S_OUT:S_IN] valid_q;
+    reg [S_OUT:S_IN] sof_q;
+    reg [S_OUT:S_IN] eol_q;
+    reg [S_OUT:S_IN] eof_q;
+    reg [S_OUT:S_IN] flag_q;
+    reg [S_CUR:S_IN] sol_q;
+    reg [S_OUT:S_IN] ctx_q;
+    reg [S_CUR:S_IN] odd_q;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            valid_q <= {LATENCY{1'b0}};
+            sof_q   <= {LATENCY{1'b0}};
+            eol_q   <= {LATENCY{1'b0}};
+            eof_q   <= {LATENCY{1'b0}};
+            flag_q  <= {LATENCY{1'b0}};
+            sol_q   <= {S_CUR{1'b0}};
+        end else begin
+            valid_q <= {valid_q[S_OUT-1:S_IN], ring_valid};
+            sof_q   <= {sof_q[S_OUT-1:S_IN], ring_valid & ring_sof};
+            eol_q   <= {eol_q[S_OUT-1:S_IN], ring_valid & ring_eol};
+            eof_q   <= {eof_q[S_OUT-1:S_IN], ring_valid & ring_eof};
+            flag_q  <= {flag_q[S_OUT-1:S_IN], ring_valid & ring_flag};
+            sol_q   <= {sol_q[S_CUR-1:S_IN], ring_valid & ring_sol};
+        end
+    end
+
+    always @(posedge clk) begin
+        ctx_q <= {ctx_q[S_OUT-1:S_IN], ring_ctx};
+        odd_q <= {odd_q[S_CUR-1:S_IN], ring_odd};
+    end
+
+    assign rb_valid = valid_q[S_OUT];
+    assign rb_ctx   = ctx_q[S_OUT];
+    assign rb_sof   = sof_q[S_OUT];
+    assign rb_eol   = eol_q[S_OUT];
+    assign rb_eof   = eof_q[S_OUT];
+    assign rb_flag  = flag_q[S_OUT];
+
+    // CONTEXT FIELDS
+    // The phase and threshold are picked once per beat at the input and follow it
+    // down the pipeline. The threshold is copied per pixel one stage before the
+    // compare to keep its fan-out off the compare path.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [DM_CFG_W-1:0] cfg_ctx0 = regs_cfg[0+:DM_CFG_W];
+    wire [DM_CFG_W-1:0] cfg_ctx1 = regs_cfg[DM_CFG_W+:DM_CFG_W];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    reg [1:0] phase_s1;
+    reg [1:0] phase_s2;
+    reg [DM_GRAD_W-1:0] thr_s1;
+    reg [DM_GRAD_W-1:0] thr_s2;
+    reg [DM_GRAD_W-1:0] thr_s3;
+    reg [DM_GRAD_W-1:0] thr_s4;
+
+    always @(posedge clk) begin
+        phase_s1 <= ring_ctx ? cfg_ctx1[DM_CFG_PHASE_LSB+:2] : cfg_ctx0[DM_CFG_PHASE_LSB+:2];
+        thr_s1   <= ring_ctx ? cfg_ctx1[DM_CFG_T_LSB+:DM_GRAD_W] : cfg_ctx0[DM_CFG_T_LSB+:DM_GRAD_W];
+        phase_s2 <= phase_s1;
+        thr_s2   <= thr_s1;
+        thr_s3   <= thr_s2;
+        thr_s4   <= thr_s3;
+    end
+
+    // BEAT REGISTERS
+    reg [ROWS*ROW_W-1:0] data_s1;
+    reg [ROWS*ROW_W-1:0] data_s2;
+    reg [ROWS*DM_INTERP_PW-1:0] left_edge;  // last column of the beat before data_s2
+
+    // HORIZONTAL WINDOW
+    // Columns -1..P of every row, relative to the beat. Past the row ends the
+    // mirror mx() picks column 1 or P-2 of the beat itself.
+    wire [EXT_N*DM_INTERP_PW-1:0] ext_win;
+
+    genvar row;
+    genvar col;
+    generate
+        for (row = 0; row < ROWS; row = row + 1) begin : g_row
+            wire [ROW_W-1:0] cur = data_s2[row*ROW_W+:ROW_W];
+            wire [DM_INTERP_PW-1:0] next_first = data_s1[row*ROW_W+:DM_INTERP_PW];
+            wire [DM_INTERP_PW-1:0] left_mirror = cur[1*DM_INTERP_PW+:DM_INTERP_PW];
+            wire [DM_INTERP_PW-1:0] right_mirror = cur[(DM_PPC-2)*DM_INTERP_PW+:DM_INTERP_PW];
+
+            always @(posedge clk) begin
+                left_edge[row*DM_INTERP_PW+:DM_INTERP_PW] <= cur[(DM_PPC-1)*DM_INTERP_PW+:DM_INTERP_PW];
+            end
+
+            assign ext_win[(row*EXT_COLS)*DM_INTERP_PW+:DM_INTERP_PW] =
+                sol_q[S_CUR] ? left_mirror : left_edge[row*DM_INTERP_PW+:DM_INTERP_PW];
+            assign ext_win[(row*EXT_COLS+REACH)*DM_INTERP_PW+:ROW_W] = cur;
+            assign ext_win[(row*EXT_COLS+EXT_COLS-1)*DM_INTERP_PW+:DM_INTERP_PW] =
+                eol_q[S_CUR] ? right_mirror : next_first;
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        data_s1 <= ring_data;
+        data_s2 <= data_s1;
+    end
+
+    reg [EXT_N*DM_INTERP_PW-1:0] ext_s3;
+
+    always @(posedge clk) begin
+        ext_s3 <= ext_win;
+    end
+
+    // COLOR DIFFERENCES
+    // D = I - G at every window position. Only the R and B positions are read.
+    reg [EXT_N*DIFF_W-1:0] diff_s4;
+
+    generate
+        for (col = 0; col < EXT_N; col = col + 1) begin : g_diff
+            wire [PIX_W-1:0] raw = ext_s3[col*DM_INTERP_PW+DM_RAW_LSB+:PIX_W];
+            wire [PIX_W-1:0] green = ext_s3[col*DM_INTERP_PW+DM_IG_LSB+:PIX_W];
+
+            always @(posedge clk) begin
+                diff_s4[col*DIFF_W+:DIFF_W] <= {1'b0, raw} - {1'b0, green};
+            end
+        end
+    endgenerate
+
+    // PIXELS
+    genvar px;
+    generate
+        for (px = 0; px < DM_PPC; px = px + 1) begin : g_pixel
+            localparam C = px + REACH;
+            localparam [0:0] COL_ODD = (px % 2 == 1);
+            localparam NW = TOP * EXT_COLS + C - 1;
+            localparam NE = TOP * EXT_COLS + C + 1;
+            localparam SW = BOT * EXT_COLS + C - 1;
+            localparam SE = BOT * EXT_COLS + C + 1;
+            localparam N = TOP * EXT_COLS + C;
+            localparam S = BOT * EXT_COLS + C;
+            localparam W = MID * EXT_COLS + C - 1;
+            localparam E = MID * EXT_COLS + C + 1;
+            localparam O = MID * EXT_COLS + C;
+
+            // SITE COLOR
+            // The pixel is R or B where the row and column parities, each taken
+            // against the phase, agree. Red rows are those of the phase's R site.
+            reg chroma_s3;
+            reg red_row_s3;
+
+            always @(posedge clk) begin
+                chroma_s3  <= (odd_q[S_CUR] ^ phase_s2[1]) == (COL_ODD ^ phase_s2[0]);
+                red_row_s3 <= odd_q[S_CUR] == phase_s2[1];
+            end
+
+            // DIAGONAL DIFFERENCES
+            wire [PIX_W-1:0] raw_nw = ext_s3[NW*DM_INTERP_PW+DM_RAW_LSB+:PIX_W];
+            wire [PIX_W-1:0] raw_ne = ext_s3[NE*DM_INTERP_PW+DM_RAW_LSB+:PIX_W];
+            wire [PIX_W-1:0] raw_sw = ext_s3[SW*DM_INTERP_PW+DM_RAW_LSB+:PIX_W];
+            wire [PIX_W-1:0] raw_se = ext_s3[SE*DM_INTERP_PW+DM_RAW_LSB+:PIX_W];
+            wire [PIX_W-1:0] green_nw = ext_s3[NW*DM_INTERP_PW+DM_IG_LSB+:PIX_W];
+            wire [PIX_W-1:0] green_ne = ext_s3[NE*DM_INTERP_PW+DM_IG_LSB+:PIX_W];
+            wire [PIX_W-1:0] green_sw = ext_s3[SW*DM_INTERP_PW+DM_IG_LSB+:PIX_W];
+            wire [PIX_W-1:0] green_se = ext_s3[SE*DM_INTERP_PW+DM_IG_LSB+:PIX_W];
+            wire [PIX_W-1:0] green_o = ext_s3[O*DM_INTERP_PW+DM_IG_LSB+:PIX_W];
+
+            reg [DIFF_W-1:0] raw_d1_s4;
+            reg [DIFF_W-1:0] raw_d2_s4;
+            reg [LAP_W-1:0] lap_d1_s4;
+            reg [LAP_W-1:0] lap_d2_s4;
+            reg [PIX_W-1:0] green_s4;
+            reg chroma_s4;
+            reg red_row_s4;
+
+            always @(posedge clk) begin
+                raw_d1_s4  <= {1'b0, raw_nw} - {1'b0, raw_se};
+                raw_d2_s4  <= {1'b0, raw_ne} - {1'b0, raw_sw};
+                lap_d1_s4  <= {1'b0, green_o, 1'b0} - {2'b00, green_nw} - {2'b00, green_se};
+                lap_d2_s4  <= {1'b0, green_o, 1'b0} - {2'b00, green_ne} - {2'b00, green_sw};
+                green_s4   <= green_o;
+                chroma_s4  <= chroma_s3;
+                red_row_s4 <= red_row_s3;
+            end
+
+            // GRADIENTS AND SUMS
+            wire [DIFF_W-1:0] diff_nw = diff_s4[NW*DIFF_W+:DIFF_W];
+            wire [DIFF_W-1:0] diff_ne = diff_s4[NE*DIFF_W+:DIFF_W];
+            wire [DIFF_W-1:0] diff_sw = diff_s4[SW*DIFF_W+:DIFF_W];
+            wire [DIFF_W-1:0] diff_se = diff_s4[SE*DIFF_W+:DIFF_W];
+            wire [DIFF_W-1:0] diff_n = diff_s4[N*DIFF_W+:DIFF_W];
+            wire [DIFF_W-1:0] diff_s = diff_s4[S*DIFF_W+:DIFF_W];
+            wire [DIFF_W-1:0] diff_w = diff_s4[W*DIFF_W+:DIFF_W];
+            wire [DIFF_W-1:0] diff_e = diff_s4[E*DIFF_W+:DIFF_W];
+            wire [DIFF_W-1:0] diff_o = diff_s4[O*DIFF_W+:DIFF_W];
+
+            wire [DIFF_W-1:0] raw_d1_neg = -raw_d1_s4;
+            wire [DIFF_W-1:0] raw_d2_neg = -raw_d2_s4;
+            wire [LAP_W-1:0] lap_d1_neg = -lap_d1_s4;
+            wire [LAP_W-1:0] lap_d2_neg = -lap_d2_s4;
+            wire [DIFF_W-1:0] raw_d1_mag = raw_d1_s4[DIFF_W-1] ? raw_d1_neg : raw_d1_s4;
+            wire [DIFF_W-1:0] raw_d2_mag = raw_d2_s4[DIFF_W-1] ? raw_d2_neg : raw_d2_s4;
+            wire [LAP_W-1:0] lap_d1_mag = lap_d1_s4[LAP_W-1] ? lap_d1_neg : lap_d1_s4;
+            wire [LAP_W-1:0] lap_d2_mag = lap_d2_s4[LAP_W-1] ? lap_d2_neg : lap_d2_s4;
+
+            reg [DM_GRAD_W-1:0] grad_d1_s5;
+            reg [DM_GRAD_W-1:0] grad_d2_s5;
+            reg [PAIR_W-1:0] sum_d1_s5;
+            reg [PAIR_W-1:0] sum_d2_s5;
+            reg [PAIR_W-1:0] sum_h_s5;
+            reg [PAIR_W-1:0] sum_v_s5;
+            reg [DIFF_W-1:0] own_s5;
+            reg [PIX_W-1:0] green_s5;
+            reg chroma_s5;
+            reg red_row_s5;
+            reg [DM_GRAD_W-1:0] thr_s5;
+
+            always @(posedge clk) begin
+                grad_d1_s5 <= {1'b0, raw_d1_mag} + lap_d1_mag;
+                grad_d2_s5 <= {1'b0, raw_d2_mag} + lap_d2_mag;
+                sum_d1_s5  <= {diff_nw[DIFF_W-1], diff_nw} + {diff_se[DIFF_W-1], diff_se};
+                sum_d2_s5  <= {diff_ne[DIFF_W-1], diff_ne} + {diff_sw[DIFF_W-1], diff_sw};
+                sum_h_s5   <= {diff_w[DIFF_W-1], diff_w} + {diff_e[DIFF_W-1], diff_e};
+                sum_v_s5   <= {diff_n[DIFF_W-1], diff_n} + {diff_s[DIFF_W-1], diff_s};
+                own_s5     <= diff_o;
+                green_s5   <= green_s4;
+                chroma_s5  <= chroma_s4;
+                red_row_s5 <= red_row_s4;
+                thr_s5     <= thr_s4;
+            end
+
+            // DIRECTION AND MEANS
+            wire [DM_GRAD_W:0] bar_d1 = {1'b0, grad_d1_s5} + {1'b0, thr_s5};
+            wire [DM_GRAD_W:0] bar_d2 = {1'b0, grad_d2_s5} + {1'b0, thr_s5};
+            // (s + 1) >> 1 is s >> 1 plus the dropped bit, and likewise for the quarter.
+            wire [DIFF_W-1:0] half_d1 = sum_d1_s5[PAIR_W-1:1] + {{(DIFF_W - 1) {1'b0}}, sum_d1_s5[0]};
+            wire [DIFF_W-1:0] half_d2 = sum_d2_s5[PAIR_W-1:1] + {{(DIFF_W - 1) {1'b0}}, sum_d2_s5[0]};
+            wire [DIFF_W-1:0] half_h = sum_h_s5[PAIR_W-1:1] + {{(DIFF_W - 1) {1'b0}}, sum_h_s5[0]};
+            wire [DIFF_W-1:0] half_v = sum_v_s5[PAIR_W-1:1] + {{(DIFF_W - 1) {1'b0}}, sum_v_s5[0]};
+            /* verilator lint_off UNUSEDSIGNAL */
+            wire [QUAD_W-1:0] sum_d = {sum_d1_s5[PAIR_W-1], sum_d1_s5} + {sum_d2_s5[PAIR_W-1], sum_d2_s5};
+            /* verilator lint_on UNUSEDSIGNAL */
+            wire [DIFF_W-1:0] quarter = sum_d[QUAD_W-1:2] + {{(DIFF_W - 1) {1'b0}}, sum_d[1]};
+
+            reg pick_d1_s6;
+            reg pick_d2_s6;
+            reg [DIFF_W-1:0] mean_d1_s6;
+            reg [DIFF_W-1:0] mean_d2_s6;
+            reg [DIFF_W-1:0] mean_d_s6;
+            reg [DIFF_W-1:0] mean_h_s6;
+            reg [DIFF_W-1:0] mean_v_s6;
+            reg [DIFF_W-1:0] own_s6;
+            reg [PIX_W-1:0] green_s6;
+            reg chroma_s6;
+            reg red_row_s6;
+
+            always @(posedge clk) begin
+                pick_d1_s6 <= bar_d1 < {1'b0, grad_d2_s5};
+                pick_d2_s6 <= bar_d2 < {1'b0, grad_d1_s5};
+                mean_d1_s6 <= half_d1;
+                mean_d2_s6 <= half_d2;
+                mean_d_s6  <= quarter;
+                mean_h_s6  <= half_h;
+                mean_v_s6  <= half_v;
+                own_s6     <= own_s5;
+                green_s6   <= green_s5;
+                chroma_s6  <= chroma_s5;
+                red_row_s6 <= red_row_s5;
+            end
+
+            // SELECT
+            // At an R or B site the own difference is exact and the other comes
+            // from the diagonals. At a G site the row neighbours give the color of
+            // the row and the column neighbours the other.
+            wire [DIFF_W-1:0] diagonal = pick_d1_s6 ? mean_d1_s6 : pick_d2_s6 ? mean_d2_s6 : mean_d_s6;
+            wire [DIFF_W-1:0] red_diff = chroma_s6 ? (red_row_s6 ? own_s6 : diagonal) :
+                (red_row_s6 ? mean_h_s6 : mean_v_s6);
+            wire [DIFF_W-1:0] blue_diff = chroma_s6 ? (red_row_s6 ? diagonal : own_s6) :
+                (red_row_s6 ? mean_v_s6 : mean_h_s6);
+
+            reg [DM_CHROMA_PW-1:0] pixel_s7;
+
+            always @(posedge clk) begin
+                pixel_s7 <= {blue_diff, red_diff, green_s6};
+            end
+
+            assign rb_data[px*DM_CHROMA_PW+:DM_CHROMA_PW] = pixel_s7;
+        end
+    endgenerate
+
+endmodule
