@@ -8,10 +8,16 @@ rtl/common/stn_lut_interp.v
 rtl/common/stn_ratio.v
 rtl/units/stn_ingress.v
 rtl/units/stn_regs_lut.v
+rtl/units/stn_snr_delay.v
+rtl/units/stn_snr_tree.v
 rtl/units/stn_dm_regs.v
+rtl/units/stn_dm_ring_sched.v
 rtl/units/stn_dm_ring.v
 rtl/units/stn_dm_green.v
 rtl/units/stn_dm_rb.v
+rtl/units/stn_dm_chroma_tap.v
+rtl/units/stn_dm_chroma_pixel.v
+rtl/units/stn_dm_chroma_norm.v
 rtl/units/stn_dm_chroma.v
 rtl/units/stn_dm_out.v
 rtl/stn_dm_top.v

@@ -127,7 +127,6 @@ module stn_dm_top #(
     wire                          chroma_ring_eol;
     wire                          chroma_ring_eof;
     wire                          chroma_ring_flag;
-    wire                          chroma_ring_odd;
 
     // CHROMA FILTER
     wire                          chroma_valid;
@@ -148,7 +147,8 @@ module stn_dm_top #(
     // UNUSED UNIT OUTPUTS
     // The rings with external allocation never refuse a beat, the raw ring
     // allocates on its own, only the chroma ring's reads are counted, and the
-    // rings find frame ends from the geometry.
+    // rings find frame ends from the geometry. The chroma filter is the same
+    // for every Bayer phase, so it takes no row parity.
     /* verilator lint_off UNUSEDSIGNAL */
     wire                          ing_eof;
     wire                          raw_ring_free;
@@ -159,6 +159,7 @@ module stn_dm_top #(
     wire                          rb_eof;
     wire                          chroma_ring_ready;
     wire                          chroma_ring_alloc;
+    wire                          chroma_ring_odd;
     /* verilator lint_on UNUSEDSIGNAL */
 
     stn_dm_regs #(
@@ -420,7 +421,6 @@ module stn_dm_top #(
         .ring_eol    (chroma_ring_eol),
         .ring_eof    (chroma_ring_eof),
         .ring_flag   (chroma_ring_flag),
-        .ring_odd    (chroma_ring_odd),
         .chroma_valid(chroma_valid),
         .chroma_data (chroma_data),
         .chroma_ctx  (chroma_ctx),
