@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/tb
 dv/tb/tb_top.sv
 dv/tb/stn_axi_mem.sv
 dv/tb/stn_vec_mon.sv

@@ -1,0 +1,5 @@
++incdir+rtl/include
++incdir+dv/tb
+dv/tb/tb_dm_top.sv
+dv/checkers/stn_dm_top_chk.sv
+dv/checkers/stn_dm_bind.sv

@@ -1,0 +1,161 @@
+module tb_dm_top #(
+    parameter PIXELS_PER_CLOCK = 4,
+    parameter MAX_WIDTH        = 4096,
+    parameter MAX_HEIGHT       = 4096
+);
+
+  localparam IN_W = 12 * PIXELS_PER_CLOCK;
+  localparam OUT_W = 36 * PIXELS_PER_CLOCK;
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h030;
+  localparam logic [11:0] REG_ERR_STATUS = 12'h038;
+  localparam logic [11:0] REG_STATUS = 12'h03C;
+  localparam logic [11:0] REG_FRAME_COUNT = 12'h040;
+  localparam logic [11:0] REG_FRAME_STATUS = 12'h044;
+  localparam logic [11:0] REG_STAT_GREEN_H = 12'h048;
+  localparam logic [11:0] REG_STAT_GREEN_V = 12'h04C;
+  localparam logic [11:0] REG_STAT_FLAGGED = 12'h050;
+  localparam logic [31:0] ID_VALUE = 32'h534E_4401;
+  localparam logic [31:0] ERR_BITS = 32'h0000_004F;
+  localparam logic [31:0] FRAME_ERR_BITS = 32'h0000_000F;
+  localparam int SETTLE = 1;  // after the falling edge, before sampling the DUT
+
+  `include "stn_tb_clock.svh"
+
+  // DUT PORTS
+  logic              s_axis_tvalid;
+  wire               s_axis_tready;
+  logic [ IN_W-1:0]  s_axis_tdata;
+  logic              s_axis_tuser;
+  logic              s_axis_tlast;
+  wire               m_axis_tvalid;
+  logic              m_axis_tready;
+  wire  [OUT_W-1:0]  m_axis_tdata;
+  wire               m_axis_tuser;
+  wire               m_axis_tlast;
+  logic              psel;
+  logic              penable;
+  logic              pwrite;
+  logic [     11:0]  paddr;
+  logic [     31:0]  pwdata;
+  logic [      3:0]  pstrb;
+  logic [      2:0]  pprot;
+  wire  [     31:0]  prdata;
+  wire               pready;
+  wire               pslverr;
+  wire               irq_frame_done;
+  wire               irq_error;
+
+  stn_dm_top #(
+      .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+      .MAX_WIDTH       (MAX_WIDTH),
+      .MAX_HEIGHT      (MAX_HEIGHT)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tuser  (s_axis_tuser),
+      .s_axis_tlast  (s_axis_tlast),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tuser  (m_axis_tuser),
+      .m_axis_tlast  (m_axis_tlast),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .irq_frame_done(irq_frame_done),
+      .irq_error     (irq_error)
+  );
+
+  `include "stn_tb_common.svh"
+
+  // NO MEMORY PORT
+  task automatic inject_error(input string channel, input longint unsigned address, input int count,
+                              input int line_number, input string line);
+    fail($sformatf("stim.txt line %0d: the demosaic has no memory port to inject into: %s",
+                   line_number, line));
+  endtask
+
+  function automatic string describe_state();
+    return $sformatf("s_axis_tready %0b, m_axis_tvalid %0b, m_axis_tready %0b", s_axis_tready,
+                     m_axis_tvalid, m_axis_tready);
+  endfunction
+
+  // BACKGROUND READS
+  function automatic logic [11:0] background_address(int unsigned pick);
+    case (pick % 9)
+      0: return REG_ID;
+      1: return REG_IRQ_STATUS;
+      2: return REG_ERR_STATUS;
+      3: return REG_STATUS;
+      4: return REG_FRAME_COUNT;
+      5: return REG_FRAME_STATUS;
+      6: return REG_STAT_GREEN_H;
+      7: return REG_STAT_GREEN_V;
+      default: return REG_STAT_FLAGGED;
+    endcase
+  endfunction
+
+  // Only what holds at any moment: the ID, no pslverr on a mapped register, bits that are never
+  // set, at most two open frames, and status bits and the frame count that never fall until a
+  // W1C write or a reset.
+  function automatic void background_check(logic [11:0] addr, logic [31:0] value, bit slverr);
+    string problem = "";
+    if (slverr) problem = "pslverr";
+    case (addr)
+      REG_ID: if (value !== ID_VALUE) problem = "wrong ID";
+      REG_IRQ_STATUS: begin
+        if ((value & ~32'h3) != 0) problem = "IRQ_STATUS bit outside [1:0] set";
+        if ((sticky_irq & ~value) != 0) problem = "IRQ_STATUS bit fell without a W1C write";
+        sticky_irq |= value & 32'h3;
+      end
+      REG_ERR_STATUS: begin
+        if ((value & ~ERR_BITS) != 0) problem = "ERR_STATUS bit outside the error bits set";
+        if ((sticky_err & ~value) != 0) problem = "ERR_STATUS bit fell without a W1C write";
+        sticky_err |= value & ERR_BITS;
+      end
+      REG_STATUS: begin
+        if (value[1:0] == 2'd3) problem = "three open frames";
+        if ((value & ~32'h7) != 0) problem = "STATUS bit outside [2:0] set";
+      end
+      REG_FRAME_COUNT: begin
+        if (value < last_frame_count) problem = "FRAME_COUNT fell";
+        last_frame_count = value;
+      end
+      REG_FRAME_STATUS: if ((value & ~FRAME_ERR_BITS) != 0) problem = "FRAME_STATUS bit outside [3:0] set";
+      default: ;
+    endcase
+    if (problem != "")
+      fail($sformatf("background read of %03h at edge %0d: %08h, %s", addr, cycle, value, problem));
+  endfunction
+
+  task automatic end_of_test();
+    waiting = 1;
+    while (!all_received()) @(negedge clk);
+    wait_status_idle();
+    waiting = 0;
+    finish_test();
+  endtask
+
+  // CYCLE LIMIT
+  longint unsigned max_cycles = 0;
+  initial void'($value$plusargs("max_cycles=%d", max_cycles));
+  always @(posedge clk) begin
+    if (max_cycles != 0 && cycle == longint'(max_cycles) && !finished) begin
+      fail($sformatf("cycle limit of %0d reached during %s, %0d beats received", max_cycles, activity,
+                     received));
+      finish_test();
+    end
+  end
+
+endmodule
