@@ -1,0 +1,341 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import stn_dm_model as dm  # noqa: E402
+import stn_model as m  # noqa: E402
+from gen_case import W1C_REGISTERS, hex_width, merge_expect  # noqa: E402
+from scenario import CASE_DIR, TIMED_EVENTS, Scenario, Scenes, load_module  # noqa: E402
+
+DEFAULT_PLUSARGS = {"sink_stall_pct": 0, "src_seed": 1, "sink_seed": 3, "watchdog": 200000}
+
+
+# REGISTER PROFILES
+
+def chroma_noise_knots(read_noise=2.0, gain=0.25, scale=1.2):
+    """Sigma of a color difference, a little above the raw sigma at the same level"""
+    levels = 256.0 * np.arange(dm.CNOISE_N)
+    sigma = scale * np.sqrt(read_noise ** 2 + gain * levels)
+    return [int(v) for v in np.clip(np.round(16 * sigma), 0, 4095)]
+
+
+def flat_chroma_noise(sigma_dn):
+    return [int(min(4095, round(16 * sigma_dn)))] * dm.CNOISE_N
+
+
+def chroma_range_knots(spread=2.0):
+    u = np.arange(dm.CRANGE_N) / 4.0
+    return [int(v) for v in np.round(255 * np.exp(-u * u / (2 * spread * spread)))]
+
+
+CLASS_DISTANCE = [0.0, 2.0, 2.0 * 2 ** 0.5, 4.0, 2.0 * 5 ** 0.5, 4.0 * 2 ** 0.5]
+
+
+def chroma_spatial_weights(spread=3.0):
+    return [int(round(255 * np.exp(-d * d / (2 * spread * spread)))) for d in CLASS_DISTANCE]
+
+
+def default_profile():
+    return {"csw": chroma_spatial_weights(), "cnoise": chroma_noise_knots(),
+            "crange": chroma_range_knots()}
+
+
+# SCENES
+
+class DmScenes(Scenes):
+    def mosaic(self, rgb, phase):
+        """Bayer frame of an (H, W, 3) image"""
+        rgb = np.asarray(rgb)
+        height, width, _ = rgb.shape
+        red, blue = dm.site_masks(height, width, phase)
+        out = rgb[:, :, 1].copy()
+        out[red] = rgb[:, :, 0][red]
+        out[blue] = rgb[:, :, 2][blue]
+        return np.clip(np.round(out), 0, 4095).astype(np.int64)
+
+    def color_texture(self, height, width, mean=(1800, 2048, 1600), amplitude=700,
+                      chroma=300, smooth=2):
+        """Correlated RGB texture: a shared luma field and two weaker chroma fields"""
+        luma = self.texture(height, width, mean=0, amplitude=amplitude, smooth=smooth)
+        cr = self.texture(height, width, mean=0, amplitude=chroma, smooth=2 * smooth)
+        cb = self.texture(height, width, mean=0, amplitude=chroma, smooth=2 * smooth)
+        rgb = np.stack([mean[0] + luma + cr, mean[1] + luma, mean[2] + luma + cb], axis=2)
+        return np.clip(rgb, 0, 4095).astype(np.float64)
+
+    def raw_texture(self, height, width, mean=2048, amplitude=900):
+        return self.texture(height, width, mean=mean, amplitude=amplitude)
+
+
+# SCENARIO BUILDER
+
+class DmScenario(Scenario):
+    block = "dm"
+
+    def __init__(self, name):
+        super().__init__(name)
+        self.build = dict(dm.DEFAULT_BUILD)
+        self.plusargs = dict(DEFAULT_PLUSARGS)
+        self.float_check = False
+
+    def scenes(self, name):
+        return DmScenes(self.rng(name))
+
+    def inject_read(self, addr, occurrence):
+        raise ValueError("the demosaic block has no memory port")
+
+    inject_write = inject_read
+
+    def reset(self, cycles=4, source_running=False):
+        """source_running: the next beat is presented through the reset and taken after it"""
+        self.events.append(("X", cycles, int(source_running)))
+
+    # REGISTER PROGRAMS
+    def program(self, width, height, phase=0, chroma=True, threshold=64, profile=None):
+        profile = profile or default_profile()
+        self.write(dm.REG_GEOMETRY, (height << 16) | width)
+        self.write(dm.REG_BAYER, phase)
+        self.write(dm.REG_THRESHOLD, threshold)
+        self.program_luts(profile)
+        self.write(dm.REG_CTRL, dm.CTRL_CHROMA_EN if chroma else 0)
+        self.setup = {"width": width, "height": height}
+
+    def program_luts(self, profile):
+        csw = profile["csw"]
+        self.write(dm.REG_CHROMA_SW0, csw[0] | (csw[1] << 8) | (csw[2] << 16) | (csw[3] << 24))
+        self.write(dm.REG_CHROMA_SW1, csw[4] | (csw[5] << 8))
+        for index, value in enumerate(profile["cnoise"]):
+            self.write(dm.REG_CNOISE_BASE + 4 * index, value)
+        for index, value in enumerate(profile["crange"]):
+            self.write(dm.REG_CRANGE_BASE + 4 * index, value)
+
+    def geometry(self, width, height):
+        self.write(dm.REG_GEOMETRY, (height << 16) | width)
+        self.setup["width"], self.setup["height"] = width, height
+
+    def check_results(self, irq=True):
+        """Status and statistics of the last completed frame; call after a drain"""
+        self.check(dm.REG_STATUS)
+        self.check(dm.REG_FRAME_COUNT)
+        self.check(dm.REG_FRAME_STATUS)
+        self.check(dm.REG_ERR_STATUS)
+        if irq:
+            self.check(dm.REG_IRQ_STATUS)
+        self.check(dm.REG_STAT_GREEN_H)
+        self.check(dm.REG_STAT_GREEN_V)
+        self.check(dm.REG_STAT_FLAGGED)
+
+    def clear_status(self):
+        self.write(dm.REG_ERR_STATUS, dm.ERR_MASK)
+        self.write(dm.REG_IRQ_STATUS, 0x3)
+
+    def model_output(self):
+        """RGB planes of the last frame sent so far, as the model computes it"""
+        model = simulate(self, self.events)[0]
+        return model.frames[-1].result.rgb.copy()
+
+
+# CASE FILES
+
+def scenario_path(name):
+    if os.path.isfile(name):
+        return name
+    path = os.path.join(CASE_DIR, name + ".py")
+    if os.path.isfile(path):
+        return path
+    raise SystemExit("no scenario named %s in dv/tests/cases" % name)
+
+
+def load_scenario(name):
+    path = scenario_path(name)
+    scenario = DmScenario(os.path.splitext(os.path.basename(path))[0])
+    load_module(path).build(scenario)
+    if not scenario.events or scenario.events[-1][0] != "E":
+        scenario.end()
+    return scenario
+
+
+def simulate(scenario, events):
+    model = dm.DmModel(scenario.build)
+    reads = []
+    for event in events:
+        kind = event[0]
+        if kind == "W":
+            model.write(event[1], event[2])
+        elif kind == "R":
+            reads.append(model.read(event[1]) & event[2])
+        elif kind == "B":
+            if len(event[1]) != model.ppc:
+                raise m.ModelError("beat of %d pixels at %d pixels per clock" % (len(event[1]), model.ppc))
+            model.beat(event[1], event[2], event[3])
+        elif kind == "D":
+            model.drain()
+        elif kind == "X":
+            model.reset()
+        elif kind == "E":
+            model.end()
+    return model, reads
+
+
+def place_timed(events, choice):
+    """The events as the model takes them, with each timed write moved to the beat it is timed
+    on. A write completing 0 or 1 clocks after a frame's first beat is first presented may or
+    may not be in the snapshot, so it goes before the beat for choice 0 and after it for
+    choice 1."""
+    beats = [i for i, event in enumerate(events) if event[0] == "B"]
+    before, after = {}, {}
+    ambiguous = 0
+    seen_beats = 0
+    for event in events:
+        if event[0] == "B":
+            seen_beats += 1
+        if event[0] != "T":
+            continue
+        _, name, count, offset, kind, addr, data, _ = event
+        if kind != "W" or (addr & 0xFFC) in W1C_REGISTERS:
+            continue
+        if name not in ("present", "accept"):
+            raise m.ModelError("a timed write of 0x%03X must be timed on an input beat" % addr)
+        target = seen_beats + count
+        if target >= len(beats):
+            raise m.ModelError("timed write of 0x%03X after the last beat" % addr)
+        later = beats[target + 1:target + 1 + max(offset, 0)]
+        if any(events[i][2] for i in later):
+            raise m.ModelError("timed write of 0x%03X may land after the next frame start" % addr)
+        if name == "present" and offset < 0:
+            side = before
+        elif name == "present" and offset <= 1 and events[beats[target]][2]:
+            ambiguous += 1
+            side = before if choice == 0 else after
+        else:
+            side = after
+        side.setdefault(beats[target], []).append(("W", addr, data))
+    if ambiguous > 1:
+        raise m.ModelError("more than one timed write of uncertain effect")
+    placed = []
+    for index, event in enumerate(events):
+        if event[0] == "T":
+            continue
+        placed.extend(before.get(index, []))
+        placed.append(event)
+        placed.extend(after.get(index, []))
+    return placed, ambiguous
+
+
+def run_model(scenario):
+    placed, ambiguous = place_timed(scenario.events, 0)
+    model, reads = simulate(scenario, placed)
+    masks = [0xFFFFFFFF] * len(reads)
+    expect = model.expect
+    if ambiguous:
+        other, other_reads = simulate(scenario, place_timed(scenario.events, 1)[0])
+        masks = [~(a ^ b) & 0xFFFFFFFF for a, b in zip(reads, other_reads)]
+        expect = merge_expect(model.expect, other.expect)
+    model.merged_expect = expect
+
+    digits = hex_width(12 * scenario.build["PIXELS_PER_CLOCK"])
+    body = []
+    read_index = 0
+    for event in scenario.events:
+        kind = event[0]
+        if kind == "W":
+            body.append("W %03x %08x" % (event[1], event[2]))
+        elif kind == "R":
+            mask = event[2] & masks[read_index]
+            body.append("R %03x %08x %08x" % (event[1], reads[read_index] & mask, mask))
+            read_index += 1
+        elif kind == "B":
+            _, pixels, tuser, tlast, gap = event
+            data = 0
+            for index, pixel in enumerate(pixels):
+                data |= (pixel & 0xFFF) << (12 * index)
+            body.append("B %0*x %d %d %d" % (digits, data, tuser, tlast, gap))
+        elif kind == "I":
+            body.append("I %d" % event[1])
+        elif kind == "D":
+            body.append("D")
+        elif kind == "X":
+            body.append("X %d %d" % (event[1], event[2]) if event[2] else "X %d" % event[1])
+        elif kind == "T":
+            _, name, count, offset, access, addr, data, mask = event
+            line = "T %s %d %d %s %03x %08x" % (TIMED_EVENTS[name], count, offset, access, addr, data)
+            body.append(line + (" %08x" % mask if access == "R" else ""))
+        elif kind == "G":
+            body.append("G %d %d %d" % event[1:])
+        elif kind == "K":
+            body.append("K %d" % event[1])
+        elif kind == "H":
+            body.append("H %d %d" % event[1:])
+        elif kind == "E":
+            body.append("E")
+    return model, body
+
+
+def write_case(scenario, model, stim, out, drain_marks=True):
+    os.makedirs(out, exist_ok=True)
+    digits = hex_width(36 * scenario.build["PIXELS_PER_CLOCK"])
+    config = {"case": scenario.name, "block": "dm", "build": scenario.build,
+              "plusargs": scenario.plusargs}
+    if scenario.measure:
+        config["measure"] = scenario.measure
+    if scenario.targets:
+        config["targets"] = scenario.targets
+    with open(os.path.join(out, "config.json"), "w") as handle:
+        json.dump(config, handle, indent=2)
+        handle.write("\n")
+    with open(os.path.join(out, "stim.txt"), "w") as handle:
+        handle.write("\n".join(stim) + "\n")
+    with open(os.path.join(out, "expect.txt"), "w") as handle:
+        for item in model.merged_expect:
+            if item[0] == "A":
+                handle.write("A %d\n" % item[1])
+            elif item == "X":
+                handle.write("X\n")
+            elif item == "D":
+                if drain_marks:
+                    handle.write("D\n")
+            else:
+                handle.write("%0*x %d %d\n" % (digits, item[0], item[1], item[2]))
+    save_frames(model, os.path.join(out, "model_frames.npz"))
+
+
+def save_frames(model, path):
+    """Inputs, outputs and decisions of every frame, for the target measurements"""
+    arrays = {}
+    meta = []
+    for index, frame in enumerate(model.frames):
+        res = frame.result
+        key = "f%d_" % index
+        arrays[key + "input"] = frame.image.astype(np.int16)
+        arrays[key + "output"] = res.rgb.astype(np.int16)
+        arrays[key + "flags"] = res.flags
+        arrays[key + "green_decision"] = res.green_decision.astype(np.int8)
+        arrays[key + "diagonal"] = res.diagonal.astype(np.int8)
+        meta.append({"number": frame.number, "partial": frame.partial, "cfg": frame.cfg,
+                     "status": getattr(frame, "status", 0)})
+    arrays["meta"] = np.array(json.dumps(meta))
+    np.savez_compressed(path, **arrays)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Generate a demosaic test case folder")
+    parser.add_argument("scenario")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--no-drain-marks", action="store_true",
+                        help="leave the D lines out of expect.txt")
+    args = parser.parse_args()
+    scenario = load_scenario(args.scenario)
+    model, stim = run_model(scenario)
+    write_case(scenario, model, stim, args.out, drain_marks=not args.no_drain_marks)
+    beats = sum(1 for item in model.expect if isinstance(item, tuple))
+    print("%s: %d stimulus lines, %d expected beats, %d frames" % (
+        scenario.name, len(stim), beats, len(model.frames)))
+
+
+if __name__ == "__main__":
+    main()
