@@ -134,6 +134,24 @@ class DmScenario(Scenario):
         self.write(dm.REG_ERR_STATUS, dm.ERR_MASK)
         self.write(dm.REG_IRQ_STATUS, 0x3)
 
+    def color_frames(self, count, height, width, phase=0, steps=((0, 2),), noise=20,
+                     seed="scene", margin=16, **texture):
+        """Mosaics of one color texture moved by steps[n] pixels from frame n - 1"""
+        scenes = self.scenes(seed)
+        rgb = scenes.color_texture(height + 2 * margin, width + 2 * margin, **texture)
+        frames = []
+        top, left = 0, 0
+        for index in range(count):
+            if index > 0:
+                step = steps[(index - 1) % len(steps)]
+                top, left = top + step[0], left + step[1]
+            if abs(top) > margin or abs(left) > margin:
+                raise ValueError("motion leaves the canvas")
+            view = rgb[margin + top:margin + top + height, margin + left:margin + left + width]
+            image = scenes.mosaic(view, phase)
+            frames.append(scenes.noisy(image, noise) if noise else image)
+        return frames
+
     def model_output(self):
         """RGB planes of the last frame sent so far, as the model computes it"""
         model = simulate(self, self.events)[0]
@@ -160,12 +178,19 @@ def load_scenario(name):
     return scenario
 
 
+# registers outside the snapshot, which a write may change while a frame start is pending
+NO_SNAPSHOT = {dm.REG_IRQ_STATUS, dm.REG_IRQ_ENABLE, dm.REG_ERR_STATUS}
+
+
 def simulate(scenario, events):
     model = dm.DmModel(scenario.build)
     reads = []
+    presenting = False
     for event in events:
         kind = event[0]
         if kind == "W":
+            if presenting and (event[1] & 0xFFC) not in NO_SNAPSHOT:
+                raise m.ModelError("write of 0x%03X races the beat presented through a reset" % event[1])
             model.write(event[1], event[2])
         elif kind == "R":
             reads.append(model.read(event[1]) & event[2])
@@ -177,8 +202,11 @@ def simulate(scenario, events):
             model.drain()
         elif kind == "X":
             model.reset()
+            presenting = bool(event[2])
         elif kind == "E":
             model.end()
+        if kind == "B":
+            presenting = False
     return model, reads
 
 

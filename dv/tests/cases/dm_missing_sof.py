@@ -1,0 +1,13 @@
+def build(s):
+    width, height = 64, 16
+    s.program(width, height)
+    frames = s.color_frames(4, height, width, steps=[(0, 2)])
+    s.frame(frames[0])
+    s.drain()
+    s.frame(frames[1], tuser=False)
+    s.drain()
+    s.check_results()
+    for image in frames[2:]:
+        s.frame(image)
+        s.drain()
+        s.check_results()
