@@ -62,14 +62,32 @@ class DmScenes(Scenes):
     def color_texture(self, height, width, mean=(1800, 2048, 1600), amplitude=700,
                       chroma=300, smooth=2):
         """Correlated RGB texture: a shared luma field and two weaker chroma fields"""
-        luma = self.texture(height, width, mean=0, amplitude=amplitude, smooth=smooth)
-        cr = self.texture(height, width, mean=0, amplitude=chroma, smooth=2 * smooth)
-        cb = self.texture(height, width, mean=0, amplitude=chroma, smooth=2 * smooth)
+        center = 2048
+        luma = self.texture(height, width, center, amplitude, smooth) - center
+        cr = self.texture(height, width, center, chroma, 2 * smooth) - center
+        cb = self.texture(height, width, center, chroma, 2 * smooth) - center
         rgb = np.stack([mean[0] + luma + cr, mean[1] + luma, mean[2] + luma + cb], axis=2)
         return np.clip(rgb, 0, 4095).astype(np.float64)
 
-    def raw_texture(self, height, width, mean=2048, amplitude=900):
-        return self.texture(height, width, mean=mean, amplitude=amplitude)
+    def slanted_edges(self, height, width, colors, angle=0.12, period=24, oversample=4):
+        """Bands of the given RGB colors between parallel edges slanted by angle (radians)
+        from vertical, area-sampled so the edges are sharp but not aliased"""
+        offsets = (np.arange(oversample) + 0.5) / oversample
+        y = (np.arange(height)[:, None, None, None] + offsets[None, None, :, None])
+        x = (np.arange(width)[None, :, None, None] + offsets[None, None, None, :])
+        position = x * np.cos(angle) + y * np.sin(angle)
+        band = np.floor(position / period).astype(np.int64) % len(colors)
+        palette = np.asarray(colors, dtype=np.float64)
+        return palette[band].mean(axis=(2, 3))
+
+    def zone_plate(self, height, width, mean=2048, amplitude=1500, top=0.3):
+        """Gray rings whose frequency rises linearly to top cycles per pixel at the corner"""
+        y = np.arange(height)[:, None] - (height - 1) / 2.0
+        x = np.arange(width)[None, :] - (width - 1) / 2.0
+        corner = np.hypot((height - 1) / 2.0, (width - 1) / 2.0)
+        k = np.pi * top / corner
+        gray = mean + amplitude * np.cos(k * (x * x + y * y))
+        return np.repeat(gray[:, :, None], 3, axis=2)
 
 
 # SCENARIO BUILDER
@@ -81,7 +99,7 @@ class DmScenario(Scenario):
         super().__init__(name)
         self.build = dict(dm.DEFAULT_BUILD)
         self.plusargs = dict(DEFAULT_PLUSARGS)
-        self.float_check = False
+        self.truth = {}
 
     def scenes(self, name):
         return DmScenes(self.rng(name))
@@ -133,6 +151,11 @@ class DmScenario(Scenario):
     def clear_status(self):
         self.write(dm.REG_ERR_STATUS, dm.ERR_MASK)
         self.write(dm.REG_IRQ_STATUS, 0x3)
+
+    def add_truth(self, rgb):
+        """Known RGB of the next frame to start, for the image targets"""
+        started = sum(1 for event in self.events if event[0] == "B" and event[2])
+        self.truth[started] = np.asarray(rgb, dtype=np.float64)
 
     def color_frames(self, count, height, width, phase=0, steps=((0, 2),), noise=20,
                      seed="scene", margin=16, **texture):
@@ -329,10 +352,10 @@ def write_case(scenario, model, stim, out, drain_marks=True):
                     handle.write("D\n")
             else:
                 handle.write("%0*x %d %d\n" % (digits, item[0], item[1], item[2]))
-    save_frames(model, os.path.join(out, "model_frames.npz"))
+    save_frames(model, os.path.join(out, "model_frames.npz"), scenario.truth)
 
 
-def save_frames(model, path):
+def save_frames(model, path, truth):
     """Inputs, outputs and decisions of every frame, for the target measurements"""
     arrays = {}
     meta = []
@@ -346,6 +369,8 @@ def save_frames(model, path):
         arrays[key + "diagonal"] = res.diagonal.astype(np.int8)
         meta.append({"number": frame.number, "partial": frame.partial, "cfg": frame.cfg,
                      "status": getattr(frame, "status", 0)})
+    for index, rgb in truth.items():
+        arrays["f%d_truth" % index] = rgb.astype(np.float32)
     arrays["meta"] = np.array(json.dumps(meta))
     np.savez_compressed(path, **arrays)
 

@@ -1,0 +1,218 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+from scipy import ndimage
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import stn_dm_float  # noqa: E402
+import stn_dm_model as dm  # noqa: E402
+import targets  # noqa: E402
+
+BORDER = 4                       # pixels left out of the image measurements
+
+
+class DmCaseData:
+    def __init__(self, folder, use_model):
+        self.folder = folder
+        self.use_model = use_model
+        with open(os.path.join(folder, "config.json")) as handle:
+            self.config = json.load(handle)
+        self.ppc = self.config["build"]["PIXELS_PER_CLOCK"]
+        self.targets = self.config.get("targets", {})
+        data = np.load(os.path.join(folder, "model_frames.npz"))
+        self.meta = json.loads(str(data["meta"]))
+        self.arrays = data
+
+    def path(self, name):
+        return os.path.join(self.folder, name)
+
+    def array(self, index, name):
+        return self.arrays["f%d_%s" % (index, name)].astype(np.int64)
+
+    def output_beats(self):
+        """Received beats, or the expected ones when measuring the model"""
+        name = "expect.txt" if self.use_model else "out_beats.txt"
+        beats = []
+        with open(self.path(name)) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) == 3:
+                    beats.append((int(fields[0], 16), int(fields[1]), int(fields[2])))
+        return beats
+
+    def output_frames(self):
+        """(H, W, 3) RGB of every complete output frame"""
+        frames = []
+        rows = []
+        row = []
+        for data, tuser, tlast in self.output_beats():
+            if tuser and (rows or row):
+                frames.append(rows)
+                rows, row = [], []
+            for i in range(self.ppc):
+                pixel = data >> (36 * i)
+                row.append((pixel & 0xFFF, (pixel >> 12) & 0xFFF, (pixel >> 24) & 0xFFF))
+            if tlast:
+                rows.append(row)
+                row = []
+        if rows:
+            frames.append(rows)
+        images = []
+        for rows in frames:
+            if len({len(r) for r in rows}) != 1:
+                raise ValueError("ragged rows in the output")
+            images.append(np.array(rows, dtype=np.int64))
+        complete = [meta for meta in self.meta if not meta["partial"]]
+        if len(images) != len(complete):
+            raise ValueError("%d output frames, %d expected" % (len(images), len(complete)))
+        for image, meta in zip(images, complete):
+            if image.shape[:2] != (meta["cfg"]["height"], meta["cfg"]["width"]):
+                raise ValueError("output frame of %s, expected %dx%d" % (
+                    image.shape[:2], meta["cfg"]["height"], meta["cfg"]["width"]))
+        return images
+
+
+# REFERENCES
+
+def bilinear(raw, phase):
+    """Bilinear demosaic of a mosaic, mirrored about the edge pixels"""
+    raw = np.asarray(raw, dtype=np.float64)
+    red, blue = dm.site_masks(raw.shape[0], raw.shape[1], phase)
+    green = ~(red | blue)
+    cross = np.array([[0, 1, 0], [1, 4, 1], [0, 1, 0]]) / 4.0
+    box = np.array([[1, 2, 1], [2, 4, 2], [1, 2, 1]]) / 4.0
+    planes = []
+    for mask, kernel in ((red, box), (green, cross), (blue, box)):
+        planes.append(ndimage.convolve(np.where(mask, raw, 0.0), kernel, mode="mirror"))
+    return np.stack(planes, axis=2)
+
+
+def inner(image):
+    return image[BORDER:-BORDER, BORDER:-BORDER]
+
+
+def cpsnr(image, truth):
+    error = inner(np.asarray(image, dtype=np.float64) - truth)
+    return 10 * np.log10(dm.PIX_MAX ** 2 / np.mean(error ** 2))
+
+
+def transition_width(profile):
+    """10% to 90% distance of a monotonic step, interpolated between pixels"""
+    low = np.mean(profile[:len(profile) // 4])
+    high = np.mean(profile[-(len(profile) // 4):])
+    span = high - low
+    if span <= 0:
+        raise ValueError("the step does not rise")
+    level = (profile - low) / span
+
+    def crossing(fraction):
+        index = int(np.argmax(level >= fraction))
+        if index == 0:
+            raise ValueError("no crossing of %.0f%%" % (100 * fraction))
+        before, after = level[index - 1], level[index]
+        return index - 1 + (fraction - before) / (after - before)
+
+    return crossing(0.9) - crossing(0.1)
+
+
+# TARGETS
+
+def ready_drop(case):
+    return targets.ready_drop(case)
+
+
+def cpsnr_gain(case):
+    target = case.targets["cpsnr"]
+    outputs = case.output_frames()
+    texts = []
+    passed = True
+    for index, name in zip(target["frames"], target["names"]):
+        truth = case.arrays["f%d_truth" % index].astype(np.float64)
+        phase = case.meta[index]["cfg"]["phase"]
+        block = cpsnr(outputs[index], truth)
+        reference = cpsnr(bilinear(case.array(index, "input"), phase), truth)
+        gain = block - reference
+        passed &= gain >= target["gain"]
+        texts.append("%s %.2f dB against bilinear %.2f dB (%+.2f)" % (name, block, reference, gain))
+    return "cpsnr: %s (limit %+.1f dB each)" % ("; ".join(texts), target["gain"]), passed
+
+
+def chroma_noise(case):
+    target = case.targets["chroma_noise"]
+    outputs = case.output_frames()
+    texts = []
+    passed = True
+    for name, channel in (("R-G", 0), ("B-G", 2)):
+        spread = {}
+        for state in ("off", "on"):
+            image = inner(outputs[target["flat_" + state]]).astype(np.float64)
+            spread[state] = float(np.std(image[:, :, channel] - image[:, :, 1]))
+        ratio = spread["on"] / spread["off"]
+        passed &= ratio <= target["ratio"]
+        texts.append("std %s %.2f DN on, %.2f DN off (ratio %.3f)" % (
+            name, spread["on"], spread["off"], ratio))
+    widths = {}
+    for state in ("off", "on"):
+        image = outputs[target["step_" + state]].astype(np.float64)
+        profile = np.mean(image[BORDER:-BORDER, :, 0] - image[BORDER:-BORDER, :, 1], axis=0)
+        widths[state] = transition_width(profile)
+    widening = widths["on"] - widths["off"]
+    passed &= widening <= target["widening"]
+    texts.append("R-G step 10-90%% width %.2f px on, %.2f px off (%+.2f px)" % (
+        widths["on"], widths["off"], widening))
+    return "chroma_noise: %s (limits ratio %.2f, widening %.1f px)" % (
+        "; ".join(texts), target["ratio"], target["widening"]), passed
+
+
+def accuracy(case):
+    target = case.targets.get("accuracy", {"mae": 0.5, "max": 2})
+    outputs = case.output_frames()
+    errors = []
+    complete = [(index, meta) for index, meta in enumerate(case.meta) if not meta["partial"]]
+    for image, (index, meta) in zip(outputs, complete):
+        expected = stn_dm_float.demosaic(case.array(index, "input"), meta["cfg"],
+                                         case.array(index, "green_decision"),
+                                         case.array(index, "diagonal"))
+        errors.append(np.abs(image - expected).reshape(-1))
+    errors = np.concatenate(errors)
+    mae = float(errors.mean())
+    worst = float(errors.max())
+    text = "accuracy: MAE %.3f DN (limit %.2f), max %.3f DN (limit %.2f) over %d samples" % (
+        mae, target["mae"], worst, target["max"], errors.size)
+    return text, mae <= target["mae"] and worst <= target["max"]
+
+
+MEASURES = {"ready_drop": ready_drop, "cpsnr": cpsnr_gain, "chroma_noise": chroma_noise,
+            "accuracy": accuracy}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Demosaic target measurements on testbench dumps")
+    parser.add_argument("case", help="case folder")
+    parser.add_argument("--measure", nargs="*", help="default: the case's own list")
+    parser.add_argument("--model", action="store_true",
+                        help="measure the bit-exact model's own output")
+    args = parser.parse_args()
+    case = DmCaseData(args.case, args.model)
+    names = args.measure or case.config.get("measure", [])
+    failed = 0
+    for name in names:
+        try:
+            text, passed = MEASURES[name](case)
+        except (OSError, ValueError, KeyError, IndexError) as error:
+            text, passed = "%s: cannot measure (%s)" % (name, error), False
+        print("%s %s" % (text, "PASS" if passed else "FAIL"))
+        failed += not passed
+    if not names:
+        print("no target measurement in this case FAIL")
+        failed = 1
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
