@@ -51,4 +51,5 @@ report_checks -path_count 400 -format end > $out/paths_end.rpt
 report_checks -path_count 5 > $out/paths_full.rpt
 report_cell_usage > $out/cells.rpt
 report_memories > $out/memories.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
 write_netlist $out/$top.v
