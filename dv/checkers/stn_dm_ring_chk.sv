@@ -1,0 +1,198 @@
+// Invariants of stn_dm_ring: RAM ports, row counts, allocation, read latency and framing.
+module stn_dm_ring_chk #(
+    parameter PIXELS_PER_CLOCK = 4,
+    parameter MAX_WIDTH        = 4096,
+    parameter ROWS             = 8,
+    parameter HALF             = 2,
+    parameter PW               = 12,
+    parameter EXT_ALLOC        = 0
+) (
+    clk,
+    rst_n,
+    src_valid,
+    ring_ready,
+    src_alloc,
+    ring_free,
+    dst_free,
+    ring_alloc,
+    dst_ready,
+    ring_issue,
+    ring_valid,
+    ring_ctx,
+    ring_sof,
+    ring_sol,
+    ring_eol,
+    ring_eof,
+    ring_flag,
+    ring_odd,
+    ram_wr_req,
+    ram_rd_req,
+    rows_alloc,
+    rows_done,
+    rows_released,
+    wr_valid_s1,
+    wr_row_open
+);
+
+    `include "stn_dm_defs.vh"
+
+    // Assertions sample the reset synchronously through disable iff, which is intended.
+    /* verilator lint_off SYNCASYNCNET */
+
+    input wire clk;
+    input wire rst_n;
+    input wire src_valid;
+    input wire ring_ready;
+    input wire src_alloc;
+    input wire ring_free;
+    input wire dst_free;
+    input wire ring_alloc;
+    input wire dst_ready;
+    input wire ring_issue;
+    input wire ring_valid;
+    input wire ring_ctx;
+    input wire ring_sof;
+    input wire ring_sol;
+    input wire ring_eol;
+    input wire ring_eof;
+    input wire ring_flag;
+    input wire ring_odd;
+    input wire [ROWS-1:0] ram_wr_req;
+    input wire [ROWS-1:0] ram_rd_req;
+    input wire [CNT_W-1:0] rows_alloc;
+    input wire [CNT_W-1:0] rows_done;
+    input wire [CNT_W-1:0] rows_released;
+    input wire wr_valid_s1;
+    input wire wr_row_open;
+
+    wire [CNT_W-1:0] held = rows_alloc - rows_released;
+    wire [CNT_W-1:0] complete = rows_done - rows_released;
+    wire [CNT_W-1:0] unwritten = rows_alloc - rows_done;
+
+    // RELEASED SLOT
+    // Slot of the oldest row still held, followed from the released count.
+    logic [CNT_W-1:0] rel_slot_q;
+    logic [CNT_W-1:0] released_q;
+    wire  [CNT_W-1:0] released_step = rows_released - released_q;
+    wire  [CNT_W-1:0] rel_slot = CNT_W'((int'(rel_slot_q) + int'(released_step)) % ROWS);
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rel_slot_q <= '0;
+            released_q <= '0;
+        end else begin
+            rel_slot_q <= rel_slot;
+            released_q <= rows_released;
+        end
+    end
+
+    // ONE ACCESS PER RAM AND CLOCK, COMPLETE ROWS ONLY
+    genvar k;
+    generate
+        for (k = 0; k < ROWS; k = k + 1) begin : g_slot
+            wire [CNT_W-1:0] age = CNT_W'((k - int'(rel_slot) + ROWS) % ROWS);
+            wire             slot_complete = (age < complete);
+
+            a_one_access :
+            assert property (@(posedge clk) disable iff (!rst_n) !(ram_wr_req[k] && ram_rd_req[k]))
+            else $error("row RAM %0d written and read in one clock", k);
+
+            c_one_access :
+            cover property (@(posedge clk) disable iff (!rst_n) ram_rd_req[k] && (ram_wr_req != '0));
+
+            a_read_complete :
+            assert property (@(posedge clk) disable iff (!rst_n) ram_rd_req[k] |-> slot_complete)
+            else $error("read of ring row %0d, which holds no complete row (age %0d, %0d complete)", k, age, complete);
+
+            c_read_complete :
+            cover property (@(posedge clk) disable iff (!rst_n) ram_rd_req[k] && (age + 1'b1 == complete));
+        end
+    endgenerate
+
+    // ROW COUNTS
+    a_held :
+    assert property (@(posedge clk) disable iff (!rst_n) (held <= ROWS) && (complete <= held))
+    else $error("ring holds %0d rows, %0d complete", held, complete);
+
+    c_held :
+    cover property (@(posedge clk) disable iff (!rst_n) held == ROWS);
+
+    a_free_level :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_free == (held < ROWS))
+    else $error("ring_free %0b with %0d rows held", ring_free, held);
+
+    c_free_level :
+    cover property (@(posedge clk) disable iff (!rst_n) !ring_free ##1 ring_free);
+
+    // ALLOCATION
+    a_write_allocated :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid_s1 |-> (unwritten != 0) && (unwritten <= ROWS))
+    else $error("write into a row that is not allocated (%0d allocated rows not complete)", unwritten);
+
+    c_write_allocated :
+    cover property (@(posedge clk) disable iff (!rst_n) wr_valid_s1 && (held == ROWS));
+
+    generate
+        if (EXT_ALLOC != 0) begin : g_ext_alloc
+            a_alloc_free :
+            assert property (@(posedge clk) disable iff (!rst_n) src_alloc |-> ring_free)
+            else $error("src_alloc while no row is free");
+
+            c_alloc_free :
+            cover property (@(posedge clk) disable iff (!rst_n) src_alloc && (held == ROWS - 1));
+
+            a_never_refused :
+            assert property (@(posedge clk) disable iff (!rst_n) ring_ready)
+            else $error("ring_ready low with external allocation");
+
+            c_never_refused :
+            cover property (@(posedge clk) disable iff (!rst_n) src_valid && !ring_free);
+        end else begin : g_own_alloc
+            a_ready_in_row :
+            assert property (@(posedge clk) disable iff (!rst_n) wr_row_open |-> ring_ready)
+            else $error("ring_ready low inside a row");
+
+            c_ready_in_row :
+            cover property (@(posedge clk) disable iff (!rst_n) src_valid && !ring_ready);
+        end
+    endgenerate
+
+    // READ HANDSHAKES
+    a_alloc_dst_free :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_alloc |-> dst_free)
+    else $error("row started while the next ring has no free row");
+
+    c_alloc_dst_free :
+    cover property (@(posedge clk) disable iff (!rst_n) $past(!dst_free) && ring_alloc);
+
+    a_issue_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_issue |-> dst_ready)
+    else $error("beat issued while dst_ready is low");
+
+    c_issue_ready :
+    cover property (@(posedge clk) disable iff (!rst_n) $past(ring_issue && !dst_ready) && ring_issue);
+
+    // READ LATENCY
+    a_valid_after_issue :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_issue |-> ##DM_RING_RD_LAT ring_valid)
+    else $error("ring_valid missing %0d clocks after ring_issue", DM_RING_RD_LAT);
+
+    a_valid_from_issue :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_valid |-> $past(ring_issue, DM_RING_RD_LAT))
+    else $error("ring_valid without ring_issue %0d clocks before", DM_RING_RD_LAT);
+
+    c_valid_after_issue :
+    cover property (@(posedge clk) disable iff (!rst_n) ring_issue ##1 !ring_issue ##1 ring_issue);
+
+    // FRAMING
+    a_framing_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !ring_valid |-> !(ring_sof || ring_sol || ring_eol || ring_eof || ring_ctx || ring_flag || ring_odd))
+    else $error("framing output high while ring_valid is low");
+
+    c_framing_quiet :
+    cover property (@(posedge clk) disable iff (!rst_n) ring_valid && ring_eof ##1 ring_valid && ring_sof);
+
+    /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,580 @@
+module tb_dm_ring #(
+    parameter PIXELS_PER_CLOCK = 4,
+    parameter MAX_WIDTH        = 4096,
+    parameter ROWS             = 8,
+    parameter HALF             = 2,
+    parameter PW               = 12,
+    parameter EXT_ALLOC        = 0
+);
+
+`include "stn_dm_defs.vh"
+
+    localparam P        = DM_PPC;
+    localparam K        = HALF;
+    localparam BEAT_W   = P * PW;
+    localparam WIN      = 2 * K + 1;
+    localparam WINDOW_W = WIN * BEAT_W;
+    localparam NF_MAX   = 40;
+    localparam HMAX     = 24;
+    localparam RMAX     = NF_MAX * HMAX;     // rows of one run
+    localparam LAT      = 3;                 // last beat accepted to the first read that needs the row
+
+    // traffic of one frame
+    localparam MODE_FAST     = 0;            // no gaps, consumer always ready
+    localparam MODE_GAPS     = 1;            // random gaps on both sides
+    localparam MODE_SLOW_DST = 2;            // consumer stalls often
+    localparam MODE_SLOW_SRC = 3;            // producer gaps between rows
+
+    // CLOCK AND RESET
+    logic clk = 1'b0;
+    logic rst_n = 1'b0;
+    always #1 clk = ~clk;
+
+    // DUT PORTS
+    logic [2*DM_CFG_W-1:0] regs_cfg;
+    logic                  src_valid;
+    wire                   ring_ready;
+    logic [BEAT_W-1:0]     src_data;
+    logic                  src_ctx;
+    logic                  src_sof;
+    logic                  src_eol;
+    logic                  src_flag;
+    logic                  src_alloc;
+    wire                   ring_free;
+    logic                  dst_free;
+    wire                   ring_alloc;
+    logic                  dst_ready;
+    wire                   ring_issue;
+    wire                   ring_valid;
+    wire  [WINDOW_W-1:0]   ring_data;
+    wire                   ring_ctx;
+    wire                   ring_sof;
+    wire                   ring_sol;
+    wire                   ring_eol;
+    wire                   ring_eof;
+    wire                   ring_flag;
+    wire                   ring_odd;
+
+    stn_dm_ring #(
+        .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+        .MAX_WIDTH       (MAX_WIDTH),
+        .ROWS            (ROWS),
+        .HALF            (HALF),
+        .PW              (PW),
+        .EXT_ALLOC       (EXT_ALLOC)
+    ) dut (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .regs_cfg  (regs_cfg),
+        .src_valid (src_valid),
+        .ring_ready(ring_ready),
+        .src_data  (src_data),
+        .src_ctx   (src_ctx),
+        .src_sof   (src_sof),
+        .src_eol   (src_eol),
+        .src_flag  (src_flag),
+        .src_alloc (src_alloc),
+        .ring_free (ring_free),
+        .dst_free  (dst_free),
+        .ring_alloc(ring_alloc),
+        .dst_ready (dst_ready),
+        .ring_issue(ring_issue),
+        .ring_valid(ring_valid),
+        .ring_data (ring_data),
+        .ring_ctx  (ring_ctx),
+        .ring_sof  (ring_sof),
+        .ring_sol  (ring_sol),
+        .ring_eol  (ring_eol),
+        .ring_eof  (ring_eof),
+        .ring_flag (ring_flag),
+        .ring_odd  (ring_odd)
+    );
+
+    // RANDOM STREAMS
+    localparam RS_PLAN  = 0;
+    localparam RS_SRC   = 1;
+    localparam RS_ALLOC = 2;
+    localparam RS_DST   = 3;
+    localparam RS_DATA  = 4;
+    logic [63:0] rng[5];
+
+    `include "stn_unit_rand.svh"
+
+    // FRAME PLAN
+    int nf;
+    int nrows;                               // rows of all frames
+    int fr_w[NF_MAX];
+    int fr_h[NF_MAX];
+    int fr_beats[NF_MAX];
+    int fr_mode[NF_MAX];
+    bit fr_ctx[NF_MAX];
+    int fr_base[NF_MAX];                     // stream row of the frame's row 0
+    bit fr_flag[NF_MAX][HMAX];
+    logic [BEAT_W-1:0] fdata[NF_MAX][];      // row y, beat b at y * beats + b
+
+    function automatic int mirror(int v, int n);
+        if (v < 0) return -v;
+        if (v > n - 1) return 2 * (n - 1) - v;
+        return v;
+    endfunction
+
+    function automatic logic [BEAT_W-1:0] random_beat();
+        logic [BEAT_W-1:0] v;
+        for (int i = 0; i < BEAT_W; i += 32) v[i+:32] = rnd(RS_DATA);
+        return v;
+    endfunction
+
+    task automatic add_frame(int w, int h, int mode, bit ctx);
+        int f;
+        f = nf;
+        fr_w[f]     = w;
+        fr_h[f]     = h;
+        fr_beats[f] = w / P;
+        fr_mode[f]  = mode;
+        fr_ctx[f]   = ctx;
+        fr_base[f]  = nrows;
+        for (int y = 0; y < h; y++) fr_flag[f][y] = (pick(RS_PLAN, 0, 9) < 3);
+        fdata[f] = new[h * fr_beats[f]];
+        for (int i = 0; i < h * fr_beats[f]; i++) fdata[f][i] = random_beat();
+        nf++;
+        nrows += h;
+    endtask
+
+    function automatic int rand_width(int hi);
+        int cap;
+        cap = (hi < MAX_WIDTH) ? hi : MAX_WIDTH;
+        return 4 * pick(RS_PLAN, 4, cap / 4);
+    endfunction
+
+    // Unstalled frames of full-rate geometry first, then random traffic, the widest
+    // frames and the smallest frames back to back.
+    task automatic plan_frames();
+        int w;
+        bit ctx;
+        nf    = 0;
+        nrows = 0;
+        w     = (P * 48 < MAX_WIDTH) ? P * 48 : MAX_WIDTH;
+        for (int f = 0; f < 4; f++) add_frame(w, 2 * pick(RS_PLAN, 6, 8), MODE_FAST, 1'(f));
+        ctx = 1'b0;
+        for (int f = 0; f < 18; f++) begin
+            ctx = (pick(RS_PLAN, 0, 3) == 0) ? ctx : !ctx;
+            add_frame(rand_width(128), 2 * pick(RS_PLAN, 4, HMAX / 2), pick(RS_PLAN, 0, 3), ctx);
+        end
+        add_frame(MAX_WIDTH, 8, MODE_FAST, 1'b0);
+        add_frame(rand_width(MAX_WIDTH), 2 * pick(RS_PLAN, 4, 6), MODE_GAPS, 1'b1);
+        add_frame(MAX_WIDTH, 10, MODE_GAPS, 1'b1);
+        for (int f = 0; f < 3; f++) add_frame(16, 8, MODE_FAST, 1'(f));
+        add_frame(16, 8, MODE_SLOW_DST, 1'b1);
+    endtask
+
+    // RESULTS
+    int n_pass = 0;
+    int n_fail = 0;
+    int n_print = 0;
+
+    task automatic fail(string msg);
+        n_fail++;
+        if (n_print < 40) begin
+            n_print++;
+`ifdef VERILATOR
+            $display("%%Error: [%0t] %s", $time, msg);
+`else
+            $error("%s", msg);
+`endif
+        end
+    endtask
+
+    // MONITOR STATE
+    longint cycle = 0;
+    longint last_progress = 0;
+    int watchdog = 20000;
+    bit run_done = 1'b0;
+
+    // producer side
+    int wr_row = 0;                          // stream row being written
+    int wr_beat = 0;
+    int wr_f = 0;
+    int wr_y = 0;
+    longint done_cycle[RMAX];                // last beat accepted
+    longint alloc_cycle[RMAX];
+    int allocs = 0;
+    int released = 0;
+    bit ctx_busy[2];
+
+    // consumer side
+    int rd_f = 0;
+    int rd_y = 0;
+    int rd_b = 0;
+    bit rd_open = 1'b0;
+    longint rd_last_cycle = -10;             // last beat of the previous row
+    longint start_cycle[RMAX];
+    int beats_out = 0;
+    int frames_out = 0;
+
+    // expected beats two and one clocks after their issue
+    typedef struct {
+        bit valid;
+        int f;
+        int y;
+        int b;
+    } issue_t;
+    issue_t pipe1;
+    issue_t pipe2;
+
+    // figures of the unstalled frames
+    int held_max_fast = 0;
+    int start_late_max = 0;
+    int start_late_rows = 0;
+    int fast_rows = 0;
+    int use_lag_min = 1 << 30;
+    int use_lag_max = 0;
+    longint use_lag_sum = 0;
+    int use_lag_n = 0;
+
+    function automatic int held_now();
+        return allocs - released;
+    endfunction
+
+    // WINDOW CHECK
+    task automatic check_beat(issue_t e);
+        logic [WINDOW_W-1:0] want;
+        int y;
+        int h;
+        int beats;
+        bit last;
+        h     = fr_h[e.f];
+        beats = fr_beats[e.f];
+        for (int i = 0; i < WIN; i++) begin
+            y = mirror(e.y + i - K, h);
+            want[i*BEAT_W+:BEAT_W] = fdata[e.f][y*beats+e.b];
+        end
+        last = (e.b == beats - 1);
+        if (ring_data !== want) begin
+            fail($sformatf("frame %0d row %0d beat %0d: window differs", e.f, e.y, e.b));
+            for (int i = 0; i < WIN; i++) begin
+                if (ring_data[i*BEAT_W+:BEAT_W] !== want[i*BEAT_W+:BEAT_W]) begin
+                    $display("  window row %0d (frame row %0d): got %h want %h", i, mirror(e.y + i - K, h),
+                             ring_data[i*BEAT_W+:BEAT_W], want[i*BEAT_W+:BEAT_W]);
+                end
+            end
+        end else begin
+            n_pass++;
+        end
+        if (ring_sof !== (e.y == 0 && e.b == 0) || ring_sol !== (e.b == 0) || ring_eol !== last ||
+            ring_eof !== (last && e.y == h - 1)) begin
+            fail($sformatf("frame %0d row %0d beat %0d: framing sof %b sol %b eol %b eof %b", e.f, e.y, e.b,
+                           ring_sof, ring_sol, ring_eol, ring_eof));
+        end else begin
+            n_pass++;
+        end
+        if (ring_ctx !== fr_ctx[e.f] || ring_flag !== fr_flag[e.f][e.y] || ring_odd !== e.y[0]) begin
+            fail($sformatf("frame %0d row %0d beat %0d: ctx %b flag %b odd %b, want %b %b %b", e.f, e.y, e.b,
+                           ring_ctx, ring_flag, ring_odd, fr_ctx[e.f], fr_flag[e.f][e.y], e.y[0]));
+        end else begin
+            n_pass++;
+        end
+        if (ring_eof === 1'b1) ctx_busy[fr_ctx[e.f]] = 1'b0;
+    endtask
+
+    // ROW START CHECK
+    // A row may start once the rows its window needs are complete, the next ring has a row
+    // free and the previous row has issued its last beat.
+    task automatic check_start();
+        int need;
+        int h;
+        longint ready;
+        int late;
+        int n;
+        if (rd_f >= nf) begin
+            fail("row started after the last frame");
+            return;
+        end
+        h    = fr_h[rd_f];
+        need = (rd_y + K < h - 1) ? rd_y + K : h - 1;
+        if (rd_open) fail($sformatf("frame %0d row %0d started before the previous row ended", rd_f, rd_y));
+        if (dst_free !== 1'b1) fail($sformatf("frame %0d row %0d started without dst_free", rd_f, rd_y));
+        if (fr_base[rd_f] + need >= wr_row || done_cycle[fr_base[rd_f]+need] >= cycle) begin
+            fail($sformatf("frame %0d row %0d started before row %0d was complete", rd_f, rd_y, need));
+        end else begin
+            n_pass++;
+        end
+        start_cycle[fr_base[rd_f]+rd_y] = cycle;
+
+        // delay beyond the earliest start in unstalled flow
+        if (fr_mode[rd_f] == MODE_FAST && (rd_f == 0 || fr_mode[rd_f-1] == MODE_FAST)) begin
+            ready = done_cycle[fr_base[rd_f]+need] + LAT;
+            if (rd_last_cycle + 1 > ready) ready = rd_last_cycle + 1;
+            late = int'(cycle - ready);
+            fast_rows++;
+            if (late > 0) start_late_rows++;
+            if (late > start_late_max) start_late_max = late;
+        end
+
+        // clocks from each newly used row's completion to its first read
+        if (fr_mode[rd_f] == MODE_FAST) begin
+            for (int y = (rd_y == 0 ? 0 : rd_y + K); y <= need; y++) begin
+                n = fr_base[rd_f] + y;
+                use_lag_sum += cycle - done_cycle[n];
+                use_lag_n++;
+                if (cycle - done_cycle[n] < use_lag_min) use_lag_min = int'(cycle - done_cycle[n]);
+                if (cycle - done_cycle[n] > use_lag_max) use_lag_max = int'(cycle - done_cycle[n]);
+            end
+        end
+        rd_open = 1'b1;
+        rd_b    = 0;
+    endtask
+
+    task automatic on_issue();
+        int h;
+        int base;
+        if (!rd_open) begin
+            fail("beat issued outside a row");
+            return;
+        end
+        if (dst_ready !== 1'b1) fail("beat issued while dst_ready was low");
+        pipe1 = '{1'b1, rd_f, rd_y, rd_b};
+        if (rd_b == fr_beats[rd_f] - 1) begin
+            h    = fr_h[rd_f];
+            base = fr_base[rd_f];
+            if (rd_y == h - 1) released = base + h;
+            else if (rd_y >= K) released = base + rd_y - K + 1;
+            rd_open       = 1'b0;
+            rd_last_cycle = cycle;
+            rd_y++;
+            if (rd_y == h) begin
+                rd_y = 0;
+                rd_f++;
+            end
+        end else begin
+            rd_b++;
+        end
+    endtask
+
+    // MONITOR
+    always @(posedge clk) begin
+        bit accept;
+        issue_t out;
+        if (rst_n) begin
+            cycle++;
+            accept = src_valid && ring_ready;
+
+            // allocation and release follow the counts of this testbench
+            if (ring_free !== (held_now() < ROWS)) begin
+                fail($sformatf("ring_free %b with %0d rows held", ring_free, held_now()));
+            end
+            if (EXT_ALLOC != 0 && ring_ready !== 1'b1) fail("ring_ready low with external allocation");
+            if (EXT_ALLOC == 0 && src_valid && wr_beat != 0 && ring_ready !== 1'b1) fail("ring_ready low inside a row");
+            if (fr_mode[rd_f < nf ? rd_f : nf - 1] == MODE_FAST && held_now() > held_max_fast) held_max_fast = held_now();
+
+            // output two clocks after the issue
+            out = pipe2;
+            pipe2 = pipe1;
+            pipe1.valid = 1'b0;
+            if (ring_valid !== out.valid) begin
+                fail($sformatf("ring_valid %b, issue two clocks before %b", ring_valid, out.valid));
+            end else if (out.valid) begin
+                check_beat(out);
+                beats_out++;
+                if (ring_eof === 1'b1) frames_out++;
+            end else if ({ring_sof, ring_sol, ring_eol, ring_eof, ring_ctx, ring_flag, ring_odd} !== '0) begin
+                fail("framing output high without ring_valid");
+            end
+
+            if (ring_alloc === 1'b1) check_start();
+            if (ring_issue === 1'b1) on_issue();
+
+            // writes
+            if (EXT_ALLOC != 0 && src_alloc) begin
+                if (ring_free !== 1'b1) fail("testbench allocated a row while none was free");
+                alloc_cycle[allocs] = cycle;
+                allocs++;
+            end
+            if (accept) begin
+                if (EXT_ALLOC == 0 && wr_beat == 0) allocs++;
+                if (EXT_ALLOC != 0 && wr_row >= allocs) fail($sformatf("row %0d written before its allocation", wr_row));
+                if (src_eol) begin
+                    done_cycle[wr_row] = cycle;
+                    wr_row++;
+                    wr_beat = 0;
+                end else begin
+                    wr_beat++;
+                end
+            end
+
+            if (accept || ring_valid) last_progress = cycle;
+            if (!run_done && cycle - last_progress > longint'(watchdog)) begin
+                fail($sformatf("watchdog: no progress for %0d cycles (writing row %0d, reading frame %0d row %0d)",
+                               watchdog, wr_row, rd_f, rd_y));
+                finish_run();
+            end
+        end
+    end
+
+    // PRODUCER
+    task automatic src_thread();
+        int beats;
+        int mode;
+        int n;
+        @(negedge clk);
+        n = 0;
+        for (int f = 0; f < nf; f++) begin
+            beats = fr_beats[f];
+            mode  = fr_mode[f];
+
+            // a context is free once the last beat of its previous frame has left
+            while (ctx_busy[fr_ctx[f]]) @(negedge clk);
+            ctx_busy[fr_ctx[f]] = 1'b1;
+            for (int i = 0; i < DM_CFG_W; i++) regs_cfg[fr_ctx[f]*DM_CFG_W+i] = 1'(rnd(RS_SRC));
+            regs_cfg[fr_ctx[f]*DM_CFG_W+DM_CFG_WIDTH_LSB+:WIDTH_W]   = WIDTH_W'(fr_w[f]);
+            regs_cfg[fr_ctx[f]*DM_CFG_W+DM_CFG_HEIGHT_LSB+:HEIGHT_W] = HEIGHT_W'(fr_h[f]);
+
+            for (int y = 0; y < fr_h[f]; y++) begin
+                if (mode == MODE_SLOW_SRC) repeat (pick(RS_SRC, 0, 3 * beats)) @(negedge clk);
+                if (EXT_ALLOC != 0) begin
+                    while (allocs <= n || cycle < alloc_cycle[n] + ((mode == MODE_FAST) ? 12 : 1)) @(negedge clk);
+                end
+                for (int b = 0; b < beats; b++) begin
+                    if (mode == MODE_GAPS || mode == MODE_SLOW_SRC) begin
+                        if (pick(RS_SRC, 0, 9) < 2) repeat (pick(RS_SRC, 1, 3)) @(negedge clk);
+                    end
+                    src_valid = 1'b1;
+                    src_data  = fdata[f][y*beats+b];
+                    src_ctx   = fr_ctx[f];
+                    src_sof   = (y == 0 && b == 0);
+                    src_eol   = (b == beats - 1);
+                    src_flag  = src_eol ? fr_flag[f][y] : 1'(rnd(RS_SRC));
+                    @(negedge clk);
+                    while (!(wr_row > n || (wr_row == n && wr_beat > b))) @(negedge clk);
+                    src_valid = 1'b0;
+                    src_data  = random_beat();
+                    src_ctx   = 1'(rnd(RS_SRC));
+                    src_sof   = 1'(rnd(RS_SRC));
+                    src_eol   = 1'(rnd(RS_SRC));
+                    src_flag  = 1'(rnd(RS_SRC));
+                end
+                n++;
+            end
+        end
+    endtask
+
+    // UPSTREAM ROW STARTS
+    // The stage writing the ring allocates a row when it starts reading its own input row,
+    // at most one row per row time in unstalled flow and a few rows ahead of its writes.
+    task automatic alloc_thread();
+        int mode;
+        int spacing;
+        int ahead;
+        longint last = -1000;
+        for (int n = 0; n < nrows; n++) begin
+            mode = MODE_FAST;
+            for (int f = 0; f < nf; f++) if (n >= fr_base[f]) mode = fr_mode[f];
+            spacing = 0;
+            for (int f = 0; f < nf; f++) if (n >= fr_base[f]) spacing = fr_beats[f];
+            if (mode != MODE_FAST) spacing = pick(RS_ALLOC, 0, 2 * spacing);
+            ahead = (mode == MODE_FAST) ? 2 : pick(RS_ALLOC, 1, 3);
+            while (!(ring_free === 1'b1 && n - wr_row < ahead && cycle >= last + spacing)) @(negedge clk);
+            src_alloc = 1'b1;
+            @(negedge clk);
+            src_alloc = 1'b0;
+            last = cycle;
+        end
+    endtask
+
+    // CONSUMER
+    task automatic dst_thread();
+        int mode;
+        int hold;
+        hold = 0;
+        forever begin
+            @(negedge clk);
+            mode = (rd_f < nf) ? fr_mode[rd_f] : MODE_FAST;
+            case (mode)
+                MODE_GAPS: begin
+                    dst_free  = (pick(RS_DST, 0, 3) != 0);
+                    dst_ready = (pick(RS_DST, 0, 3) != 0);
+                end
+                MODE_SLOW_DST: begin
+                    if (hold > 0) begin
+                        hold--;
+                    end else begin
+                        dst_free = !dst_free;
+                        hold     = pick(RS_DST, 0, 20);
+                    end
+                    dst_ready = (pick(RS_DST, 0, 9) < 3);
+                end
+                default: begin
+                    dst_free  = 1'b1;
+                    dst_ready = 1'b1;
+                end
+            endcase
+        end
+    endtask
+
+    task automatic finish_run();
+        $display("dm_ring: %0d frames, %0d rows, %0d window beats", nf, nrows, beats_out);
+        $display("dm_ring: unstalled flow held at most %0d of %0d rows; %0d of %0d row starts late, by at most %0d clocks",
+                 held_max_fast, ROWS, start_late_rows, fast_rows, start_late_max);
+        if (use_lag_n > 0) begin
+            $display("dm_ring: row complete to first read %0d to %0d clocks, mean %0.1f, in unstalled flow",
+                     use_lag_min, use_lag_max, real'(use_lag_sum) / use_lag_n);
+        end
+        $display("%0d passed, %0d failed", n_pass, n_fail);
+`ifdef VERILATOR
+        if (n_fail > 0) $error("tb_dm_ring failed");
+`endif
+        $finish;
+    endtask
+
+    // MAIN
+    initial begin
+        longint unsigned seed;
+        if (!$value$plusargs("seed=%d", seed)) seed = 1;
+        void'($value$plusargs("watchdog=%d", watchdog));
+        for (int i = 0; i < 5; i++) rng[i] = 64'h9E3779B97F4A7C15 * (seed + 64'(i) + 1) ^ 64'hD1B54A32D192ED03;
+        plan_frames();
+        $display("dm_ring: seed %0d, P %0d, MAX_WIDTH %0d, ROWS %0d, HALF %0d, PW %0d, EXT_ALLOC %0d, %0d frames",
+                 seed, P, MAX_WIDTH, ROWS, HALF, PW, EXT_ALLOC, nf);
+        for (int f = 0; f < nf; f++) begin
+            $display("  frame %0d: %0dx%0d ctx %0d mode %0d", f, fr_w[f], fr_h[f], fr_ctx[f], fr_mode[f]);
+        end
+        pipe1      = '{1'b0, 0, 0, 0};
+        pipe2      = '{1'b0, 0, 0, 0};
+        ctx_busy   = '{1'b0, 1'b0};
+        regs_cfg   = '0;
+        src_valid  = 1'b0;
+        src_data   = '0;
+        src_ctx    = 1'b0;
+        src_sof    = 1'b0;
+        src_eol    = 1'b0;
+        src_flag   = 1'b0;
+        src_alloc  = 1'b0;
+        dst_free   = 1'b1;
+        dst_ready  = 1'b1;
+        repeat (5) @(negedge clk);
+        rst_n = 1'b1;
+        repeat (2) @(negedge clk);
+        fork
+            src_thread();
+            dst_thread();
+        join_none
+        if (EXT_ALLOC != 0) begin
+            fork
+                alloc_thread();
+            join_none
+        end
+
+        while (frames_out < nf) @(negedge clk);
+        repeat (50) @(negedge clk);
+        run_done = 1'b1;
+
+        // closing state
+        if (released == nrows && allocs == nrows && wr_row == nrows) n_pass++;
+        else fail($sformatf("%0d rows written, %0d allocated, %0d released of %0d", wr_row, allocs, released, nrows));
+        if (rd_f == nf && !rd_open && frames_out == nf) n_pass++;
+        else fail($sformatf("read ends at frame %0d row %0d, %0d frames out", rd_f, rd_y, frames_out));
+        if (ring_free === 1'b1 && ring_valid === 1'b0) n_pass++;
+        else fail("ring not empty at the end");
+        finish_run();
+    end
+
+endmodule
