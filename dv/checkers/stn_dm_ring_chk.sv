@@ -65,6 +65,8 @@ module stn_dm_ring_chk #(
     input wire wr_valid_s1;
     input wire wr_row_open;
 
+    localparam [CNT_W-1:0] RING_ROWS = ROWS[CNT_W-1:0];
+
     wire [CNT_W-1:0] held = rows_alloc - rows_released;
     wire [CNT_W-1:0] complete = rows_done - rows_released;
     wire [CNT_W-1:0] unwritten = rows_alloc - rows_done;
@@ -111,14 +113,14 @@ module stn_dm_ring_chk #(
 
     // ROW COUNTS
     a_held :
-    assert property (@(posedge clk) disable iff (!rst_n) (held <= ROWS) && (complete <= held))
+    assert property (@(posedge clk) disable iff (!rst_n) (held <= RING_ROWS) && (complete <= held))
     else $error("ring holds %0d rows, %0d complete", held, complete);
 
     c_held :
-    cover property (@(posedge clk) disable iff (!rst_n) held == ROWS);
+    cover property (@(posedge clk) disable iff (!rst_n) held == RING_ROWS);
 
     a_free_level :
-    assert property (@(posedge clk) disable iff (!rst_n) ring_free == (held < ROWS))
+    assert property (@(posedge clk) disable iff (!rst_n) ring_free == (held < RING_ROWS))
     else $error("ring_free %0b with %0d rows held", ring_free, held);
 
     c_free_level :
@@ -126,11 +128,11 @@ module stn_dm_ring_chk #(
 
     // ALLOCATION
     a_write_allocated :
-    assert property (@(posedge clk) disable iff (!rst_n) wr_valid_s1 |-> (unwritten != 0) && (unwritten <= ROWS))
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid_s1 |-> (unwritten != 0) && (unwritten <= RING_ROWS))
     else $error("write into a row that is not allocated (%0d allocated rows not complete)", unwritten);
 
     c_write_allocated :
-    cover property (@(posedge clk) disable iff (!rst_n) wr_valid_s1 && (held == ROWS));
+    cover property (@(posedge clk) disable iff (!rst_n) wr_valid_s1 && (held == RING_ROWS));
 
     generate
         if (EXT_ALLOC != 0) begin : g_ext_alloc
@@ -139,7 +141,7 @@ module stn_dm_ring_chk #(
             else $error("src_alloc while no row is free");
 
             c_alloc_free :
-            cover property (@(posedge clk) disable iff (!rst_n) src_alloc && (held == ROWS - 1));
+            cover property (@(posedge clk) disable iff (!rst_n) src_alloc && (held + 1'b1 == RING_ROWS));
 
             a_never_refused :
             assert property (@(posedge clk) disable iff (!rst_n) ring_ready)
@@ -170,7 +172,7 @@ module stn_dm_ring_chk #(
     else $error("beat issued while dst_ready is low");
 
     c_issue_ready :
-    cover property (@(posedge clk) disable iff (!rst_n) $past(ring_issue && !dst_ready) && ring_issue);
+    cover property (@(posedge clk) disable iff (!rst_n) ring_issue ##1 !dst_ready ##1 ring_issue);
 
     // READ LATENCY
     a_valid_after_issue :

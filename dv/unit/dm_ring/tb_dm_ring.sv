@@ -18,6 +18,7 @@ module tb_dm_ring #(
     localparam HMAX     = 24;
     localparam RMAX     = NF_MAX * HMAX;     // rows of one run
     localparam LAT      = 3;                 // last beat accepted to the first read that needs the row
+    localparam FAST_FRAMES = 4;              // unstalled frames at the start of a run
 
     // traffic of one frame
     localparam MODE_FAST     = 0;            // no gaps, consumer always ready
@@ -154,7 +155,7 @@ module tb_dm_ring #(
         nf    = 0;
         nrows = 0;
         w     = (P * 48 < MAX_WIDTH) ? P * 48 : MAX_WIDTH;
-        for (int f = 0; f < 4; f++) add_frame(w, 2 * pick(RS_PLAN, 6, 8), MODE_FAST, 1'(f));
+        for (int f = 0; f < FAST_FRAMES; f++) add_frame(w, 2 * pick(RS_PLAN, 6, 8), MODE_FAST, 1'(f));
         ctx = 1'b0;
         for (int f = 0; f < 18; f++) begin
             ctx = (pick(RS_PLAN, 0, 3) == 0) ? ctx : !ctx;
@@ -223,11 +224,17 @@ module tb_dm_ring #(
 
     // figures of the unstalled frames
     int held_max_fast = 0;
+    int held_min_fast = ROWS;
+    int stall_fast = 0;
+    longint rate_first = 0;                  // issues of the unstalled frames after the first
+    longint rate_last = 0;
+    int rate_beats = 0;
+    int cycles_fast = 0;
     int start_late_max = 0;
     int start_late_rows = 0;
     int fast_rows = 0;
-    int use_lag_min = 1 << 30;
-    int use_lag_max = 0;
+    longint use_lag_min = 1 << 30;
+    longint use_lag_max = 0;
     longint use_lag_sum = 0;
     int use_lag_n = 0;
 
@@ -316,8 +323,8 @@ module tb_dm_ring #(
                 n = fr_base[rd_f] + y;
                 use_lag_sum += cycle - done_cycle[n];
                 use_lag_n++;
-                if (cycle - done_cycle[n] < use_lag_min) use_lag_min = int'(cycle - done_cycle[n]);
-                if (cycle - done_cycle[n] > use_lag_max) use_lag_max = int'(cycle - done_cycle[n]);
+                if (cycle - done_cycle[n] < use_lag_min) use_lag_min = cycle - done_cycle[n];
+                if (cycle - done_cycle[n] > use_lag_max) use_lag_max = cycle - done_cycle[n];
             end
         end
         rd_open = 1'b1;
@@ -333,6 +340,11 @@ module tb_dm_ring #(
         end
         if (dst_ready !== 1'b1) fail("beat issued while dst_ready was low");
         pipe1 = '{1'b1, rd_f, rd_y, rd_b};
+        if (rd_f >= 1 && rd_f < FAST_FRAMES) begin
+            if (rd_f == 1 && rd_y == 0 && rd_b == 0) rate_first = cycle;
+            rate_last = cycle;
+            rate_beats++;
+        end
         if (rd_b == fr_beats[rd_f] - 1) begin
             h    = fr_h[rd_f];
             base = fr_base[rd_f];
@@ -364,7 +376,15 @@ module tb_dm_ring #(
             end
             if (EXT_ALLOC != 0 && ring_ready !== 1'b1) fail("ring_ready low with external allocation");
             if (EXT_ALLOC == 0 && src_valid && wr_beat != 0 && ring_ready !== 1'b1) fail("ring_ready low inside a row");
-            if (fr_mode[rd_f < nf ? rd_f : nf - 1] == MODE_FAST && held_now() > held_max_fast) held_max_fast = held_now();
+
+            // occupancy while the first frames stream unstalled
+            if (rd_f < FAST_FRAMES && wr_row < fr_base[FAST_FRAMES] && start_cycle[0] > 0) begin
+                if (held_now() > held_max_fast) held_max_fast = held_now();
+                if (held_now() < held_min_fast) held_min_fast = held_now();
+                if (EXT_ALLOC == 0 && src_valid && !ring_ready) stall_fast++;
+                if (EXT_ALLOC != 0 && !ring_free) stall_fast++;
+                cycles_fast++;
+            end
 
             // output two clocks after the issue
             out = pipe2;
@@ -472,7 +492,7 @@ module tb_dm_ring #(
             for (int f = 0; f < nf; f++) if (n >= fr_base[f]) spacing = fr_beats[f];
             if (mode != MODE_FAST) spacing = pick(RS_ALLOC, 0, 2 * spacing);
             ahead = (mode == MODE_FAST) ? 2 : pick(RS_ALLOC, 1, 3);
-            while (!(ring_free === 1'b1 && n - wr_row < ahead && cycle >= last + spacing)) @(negedge clk);
+            while (!(ring_free === 1'b1 && n - wr_row < ahead && cycle + 1 >= last + longint'(spacing))) @(negedge clk);
             src_alloc = 1'b1;
             @(negedge clk);
             src_alloc = 1'b0;
@@ -512,8 +532,12 @@ module tb_dm_ring #(
 
     task automatic finish_run();
         $display("dm_ring: %0d frames, %0d rows, %0d window beats", nf, nrows, beats_out);
-        $display("dm_ring: unstalled flow held at most %0d of %0d rows; %0d of %0d row starts late, by at most %0d clocks",
-                 held_max_fast, ROWS, start_late_rows, fast_rows, start_late_max);
+        $display("dm_ring: unstalled frames held %0d to %0d of %0d rows, ring full or producer held off %0d of %0d clocks",
+                 held_min_fast, held_max_fast, ROWS, stall_fast, cycles_fast);
+        $display("dm_ring: unstalled frames 1 to %0d issued %0d beats in %0d clocks", FAST_FRAMES - 1, rate_beats,
+                 rate_last - rate_first + 1);
+        $display("dm_ring: %0d of %0d unstalled row starts later than %0d clocks after the rows they need, by at most %0d",
+                 start_late_rows, fast_rows, LAT, start_late_max);
         if (use_lag_n > 0) begin
             $display("dm_ring: row complete to first read %0d to %0d clocks, mean %0.1f, in unstalled flow",
                      use_lag_min, use_lag_max, real'(use_lag_sum) / use_lag_n);
@@ -572,6 +596,8 @@ module tb_dm_ring #(
         else fail($sformatf("%0d rows written, %0d allocated, %0d released of %0d", wr_row, allocs, released, nrows));
         if (rd_f == nf && !rd_open && frames_out == nf) n_pass++;
         else fail($sformatf("read ends at frame %0d row %0d, %0d frames out", rd_f, rd_y, frames_out));
+        if (rate_beats == int'(rate_last - rate_first + 1)) n_pass++;
+        else fail($sformatf("unstalled frames issued %0d beats in %0d clocks", rate_beats, rate_last - rate_first + 1));
         if (ring_free === 1'b1 && ring_valid === 1'b0) n_pass++;
         else fail("ring not empty at the end");
         finish_run();
