@@ -11,6 +11,8 @@ File lines:
   B <window> <output> <stat_h> <stat_v> one beat, hexadecimal
 """
 import argparse
+import collections
+import sys
 
 import numpy as np
 
@@ -63,7 +65,7 @@ def clamp(value):
 
 
 # GREEN
-def green_row(raw, odd, phase, threshold):
+def green_row(raw, odd, phase, threshold, counts=None):
     """raw: 5 rows (y-2..y+2) of W pixels, already mirrored by rows"""
     width = len(raw[0])
     out, horizontal, vertical = [], [], []
@@ -91,14 +93,19 @@ def green_row(raw, odd, phase, threshold):
             total = 2 * est_v
         else:
             total = est_h + est_v
-        out.append(clamp((total + 4) >> 3))
+        quotient = (total + 4) >> 3
+        if counts is not None:
+            counts["green " + ("horizontal" if take_h else "vertical" if take_v else "mean")] += 1
+            if quotient < 0 or quotient > PIX_MAX:
+                counts["green clamped " + ("low" if quotient < 0 else "high")] += 1
+        out.append(clamp(quotient))
         horizontal.append(int(take_h))
         vertical.append(int(take_v))
     return out, horizontal, vertical
 
 
 # RED AND BLUE
-def rb_row(raw, green, odd, phase, threshold):
+def rb_row(raw, green, odd, phase, threshold, counts):
     """raw, green: 3 rows (y-1..y+1) of W pixels; returns (G, Cr, Cb) per pixel"""
     width = len(raw[0])
     out = []
@@ -127,14 +134,18 @@ def rb_row(raw, green, odd, phase, threshold):
             sum_2 = diff(-1, 1) + diff(1, -1)
             if grad_1 + threshold < grad_2:
                 other = (sum_1 + 1) >> 1
+                counts["rb diagonal 1"] += 1
             elif grad_2 + threshold < grad_1:
                 other = (sum_2 + 1) >> 1
+                counts["rb diagonal 2"] += 1
             else:
                 other = (sum_1 + sum_2 + 2) >> 2
+                counts["rb diagonal mean"] += 1
             if site == "R":
                 red, blue = diff(0, 0), other
             else:
                 red, blue = other, diff(0, 0)
+        counts["rb site " + site] += 1
         out.append((grn(0, 0), red, blue))
     return out
 
@@ -225,7 +236,13 @@ def hex_of(value, bits):
     return "%0*x" % ((bits + 3) // 4, value)
 
 
-def generate(unit, seed, rows, ppc):
+def threshold_class(threshold):
+    if threshold == 0:
+        return "zero"
+    return "small" if threshold < 64 else "large"
+
+
+def generate(unit, seed, rows, ppc, counts):
     rng = np.random.default_rng(seed)
     half = 2 if unit == "green" else 1
     pw = PIX_W if unit == "green" else 2 * PIX_W
@@ -247,11 +264,15 @@ def generate(unit, seed, rows, ppc):
         eof = int(rng.random() < 0.2)
         flag = int(rng.random() < 0.3)
         beats = width // ppc
+        counts["phase %d, %s row" % (phase, "odd" if odd else "even")] += 1
+        counts["threshold " + threshold_class(threshold)] += 1
+        counts["width 16" if width == 16 else "width over 16"] += 1
+        counts["context %d" % slot] += 1
         lines.append("R %d %d %d %d %d %d" % (slot, odd, sof, eof, flag, beats))
 
         if unit == "green":
             raw = pixel_rows(rng, 5, width)
-            green, take_h, take_v = green_row(raw, odd, phase, threshold)
+            green, take_h, take_v = green_row(raw, odd, phase, threshold, counts)
             window = raw
             output = [(r, g) for r, g in zip(raw[2], green)]
         else:
@@ -265,7 +286,7 @@ def generate(unit, seed, rows, ppc):
                 green = pixel_rows(rng, 3, width)
             green = np.array(green)
             window = raw | (green << PIX_W)
-            output = rb_row(raw, green, odd, phase, threshold)
+            output = rb_row(raw, green, odd, phase, threshold, counts)
             take_h = take_v = [0] * width
 
         for beat in range(beats):
@@ -282,6 +303,17 @@ def generate(unit, seed, rows, ppc):
     return lines
 
 
+def required_bins(unit):
+    bins = ["phase %d, %s row" % (phase, parity) for phase in range(4) for parity in ("even", "odd")]
+    bins += ["threshold zero", "threshold small", "threshold large", "width 16", "width over 16",
+             "context 0", "context 1"]
+    if unit == "green":
+        bins += ["green horizontal", "green vertical", "green mean", "green clamped low", "green clamped high"]
+    else:
+        bins += ["rb site R", "rb site B", "rb site G", "rb diagonal 1", "rb diagonal 2", "rb diagonal mean"]
+    return bins
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("unit", choices=["green", "rb"])
@@ -290,10 +322,19 @@ def main():
     parser.add_argument("--ppc", type=int, default=4, choices=[2, 4])
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
-    lines = generate(args.unit, args.seed, args.rows, args.ppc)
+    counts = collections.Counter()
+    lines = generate(args.unit, args.seed, args.rows, args.ppc, counts)
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
+    for name in sorted(counts):
+        print("%-24s %d" % (name, counts[name]))
+    # a stimulus that misses a case fails here rather than passing unseen
+    missing = [name for name in required_bins(args.unit) if counts[name] == 0]
+    if missing:
+        print("not covered: " + ", ".join(missing))
+        return 1
+    return 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
