@@ -1,15 +1,4 @@
 #!/usr/bin/env python3
-"""Row vectors of the demosaic green and red-blue units.
-
-Every row is a stream of window beats as the ring delivers them, with the
-expected output beats computed from the formulas of the demosaic design
-specification (section Arithmetic), columns mirrored at the row ends.
-
-File lines:
-  C <regs_cfg>                          both frame contexts, applied when the unit is idle
-  R <ctx> <odd> <sof> <eof> <flag> <n>  a row of n beats follows
-  B <window> <output> <stat_h> <stat_v> one beat, hexadecimal
-"""
 import argparse
 import collections
 import sys
@@ -242,6 +231,11 @@ def threshold_class(threshold):
     return "small" if threshold < 64 else "large"
 
 
+# Each row is a stream of window beats as the ring delivers them, already
+# mirrored by rows, with the expected output beats. Lines of the file:
+#   C <regs_cfg>                          both frame contexts, applied while the unit is idle
+#   R <ctx> <odd> <sof> <eof> <flag> <n>  a row of n beats follows
+#   B <window> <output> <stat_h> <stat_v> one beat, hexadecimal
 def generate(unit, seed, rows, ppc, counts):
     rng = np.random.default_rng(seed)
     half = 2 if unit == "green" else 1
@@ -315,7 +309,7 @@ def required_bins(unit):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser = argparse.ArgumentParser(description="Row vectors of the demosaic green and red-blue units")
     parser.add_argument("unit", choices=["green", "rb"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--rows", type=int, default=300)

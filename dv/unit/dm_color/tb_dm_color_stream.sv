@@ -1,4 +1,3 @@
-// Ring-like window stream for one demosaic color unit, checked beat by beat against the model.
 module tb_dm_color_stream #(
     parameter string NAME     = "green",
     parameter        PPC      = 4,
