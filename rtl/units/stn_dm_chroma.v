@@ -106,7 +106,9 @@ module stn_dm_chroma #(
     // SLOTS
     // A beat waits in the slots until the LOOK beats to its right have arrived or its
     // row has ended. With no new beat, the slots still advance while the end of a
-    // row sits in the newer half, so a row's last beats leave without the next row.
+    // row is the newest beat in the newer half, so a row's last beats leave without
+    // the next row. Once a beat of the next row has arrived no gap is put behind it,
+    // because the window assumes that the beats of a row are in adjacent slots.
     reg [SLOTS-1:0] slot_valid;
     reg [SLOTS-1:0] slot_sol;
     reg [SLOTS-1:0] slot_eol;
@@ -114,8 +116,21 @@ module stn_dm_chroma #(
     reg [SLOTS*SLOT_W-1:0] slot_chroma;
     reg [(LOOK+1)*DM_PPC*PIX_W-1:0] slot_green;
     reg center_new;
+    wire [LOOK-1:0] row_end;
 
-    wire flush = |(slot_valid[LOOK-1:0] & slot_eol[LOOK-1:0]);
+    genvar step;
+
+    generate
+        for (step = 0; step < LOOK; step = step + 1) begin : g_row_end
+            if (step == 0) begin : g_newest
+                assign row_end[step] = slot_eol[step];
+            end else begin : g_older
+                assign row_end[step] = slot_eol[step] && !(|slot_valid[step-1:0]);
+            end
+        end
+    endgenerate
+
+    wire flush = |row_end;
     wire advance = ring_valid || flush;
     wire [META_W-1:0] ring_meta = {ring_flag, ring_eof, ring_eol, ring_sof, ring_ctx};
 
@@ -149,8 +164,6 @@ module stn_dm_chroma #(
     // before the end of its row. Rows are at least SLOTS beats long.
     wire [LOOK-1:0] left_hit;
     wire [LOOK-1:0] right_hit;
-
-    genvar step;
 
     generate
         for (step = 0; step < LOOK; step = step + 1) begin : g_edge

@@ -1,0 +1,20 @@
+bind stn_dm_out stn_dm_out_chk #(
+    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+    .MAX_WIDTH       (MAX_WIDTH)
+) u_out_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ring_issue    (ring_issue),
+    .out_credit    (out_credit),
+    .chroma_valid  (chroma_valid),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .m_axis_tdata  (m_axis_tdata),
+    .m_axis_tuser  (m_axis_tuser),
+    .m_axis_tlast  (m_axis_tlast),
+    .out_frame_done(out_frame_done),
+    .out_row_flag  (out_row_flag),
+    .free_count    (free_count),
+    .fifo_level    (fifo_level),
+    .fifo_in_ready (fifo_in_ready)
+);
