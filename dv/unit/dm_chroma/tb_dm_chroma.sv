@@ -299,7 +299,7 @@ module tb_dm_chroma #(
                 end
                 write_idx++;
             end
-            if (u_out.fifo_level > fifo_max) fifo_max = u_out.fifo_level;
+            if (int'(u_out.fifo_level) > fifo_max) fifo_max = int'(u_out.fifo_level);
             if (m_axis_tvalid !== 1'b1 && (m_axis_tuser !== 1'b0 || m_axis_tlast !== 1'b0)) begin
                 fail("tuser or tlast high while tvalid is low");
             end
