@@ -140,6 +140,10 @@ held, so back-to-back frames keep full rate when both of these hold:
   of its result (``stn_dm_chroma`` into the output FIFO). A stage cannot start
   a row before the row above it has left the previous stage's pipeline.
 
+The chroma filter takes 30 clocks at P = 4 and 31 at P = 2 from a ring read to
+the FIFO write in unstalled flow (section Output and credits), so the limit
+leaves room for the other stages.
+
 Frames that miss either limit are processed bit-exact at a lower rate.
 
 Row flow
@@ -193,12 +197,50 @@ Output and credits
 
 ``stn_dm_out`` holds DM_OUT_DEPTH (40) output beats in flops. It keeps a count
 of free entries that are not reserved, and reserves one when the chroma ring
-issues a read (``ring_issue``). ``out_credit`` is high when that count, after
-this cycle's issue and pop, is above zero. A reserved beat always finds its
-entry, so downstream backpressure pauses the chroma ring's reads and no stall
-reaches the filter pipeline. The filter's latency from issue to the FIFO write
-is below DM_OUT_DEPTH − 4 clocks, so the FIFO never limits an unstalled
-stream.
+issues a read (``ring_issue``). ``out_credit`` is registered from that count
+after this cycle's issue and pop, and is high when it is above zero. A
+reserved beat always finds its entry, so downstream backpressure pauses the
+chroma ring's reads and no stall reaches the filter pipeline.
+
+The chroma filter keeps at most two window beats in its window slots while
+the beats to their right are read (one at P = 4, two at P = 2). At the end of
+a row the slots advance without new beats until the row's last beat has left,
+as long as no beat of the next row has arrived. The held beats hold reserved
+entries, so a drained FIFO always has credit for the beats they wait for.
+After the window register the pipeline has a fixed latency and no enable.
+
+The latency from the issue of a beat to its FIFO write in unstalled flow is
+the sum of these stage groups:
+
+======================================================== ======= =======
+Stage group                                              P = 4   P = 2
+======================================================== ======= =======
+ring read into the window slots                          2       2
+wait for the beats to the right                          1       2
+mirrored window register                                 1       1
+sigma and its reciprocal                                 5       5
+per-tap copies of the reciprocal                         1       1
+ratio                                                    2       2
+range weight                                             2       2
+weight                                                   1       1
+weighted differences                                     1       1
+adder trees                                              5       5
+offset removal and magnitude                             2       2
+normalization (product, partial sums, shift, limit)      5       5
+RGB and clamp                                            1       1
+FIFO write                                               1       1
+total                                                    30      31
+======================================================== ======= =======
+
+Both totals are below DM_OUT_DEPTH − 4 (36), so the FIFO never limits an
+unstalled stream, and the ring can issue every clock while ``m_axis_tready``
+is high.
+
+``m_axis_tdata`` is the FIFO head, and ``m_axis_tuser`` and ``m_axis_tlast``
+are the head's flags gated with ``m_axis_tvalid``. ``out_frame_done`` and
+``out_row_flag`` are high in the cycle the beat is accepted, with their
+context bits low outside the pulse, so ``stn_dm_regs`` closes the context in
+the next cycle.
 
 Frame contexts
 --------------

@@ -28,7 +28,6 @@ module stn_dm_out #(
     `include "stn_dm_defs.vh"
 
     localparam META_W = 5;  // {flag, ctx, eof, eol, sof}
-    localparam ENTRY_W = DM_OUT_W + META_W;
     localparam LEVEL_W = $clog2(DM_OUT_DEPTH + 1);
 
     localparam [LEVEL_W-1:0] FREE_ALL = DM_OUT_DEPTH;
@@ -57,38 +56,65 @@ module stn_dm_out #(
     output wire out_flag_ctx;
 
     // FIFO
-    // Every beat written here was issued against a reserved entry, so in_ready is
-    // always high when a beat arrives and is not looked at.
+    // One FIFO per pixel lane and one for the flags, all pushed and popped together,
+    // so that no array exceeds the size that synthesis builds from registers. Every
+    // beat written here was issued against a reserved entry, so in_ready is always
+    // high when a beat arrives and is not looked at.
     /* verilator lint_off UNUSEDSIGNAL */
-    wire fifo_in_ready;
-    wire [LEVEL_W-1:0] fifo_level;
+    wire [DM_PPC:0] lane_in_ready;
+    wire [DM_PPC:0] lane_valid;
+    wire [(DM_PPC+1)*LEVEL_W-1:0] lane_level;
+    wire fifo_in_ready = &lane_in_ready;
+    wire [LEVEL_W-1:0] fifo_level = lane_level[DM_PPC*LEVEL_W+:LEVEL_W];
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [ENTRY_W-1:0] head;
+    wire [META_W-1:0] head;
+
+    genvar lane;
+
+    generate
+        for (lane = 0; lane < DM_PPC; lane = lane + 1) begin : g_lane
+            stn_fifo #(
+                .DATA_W(DM_RGB_W),
+                .DEPTH (DM_OUT_DEPTH)
+            ) u_fifo (
+                .clk      (clk),
+                .rst_n    (rst_n),
+                .in_valid (chroma_valid),
+                .in_ready (lane_in_ready[lane]),
+                .in_data  (chroma_data[lane*DM_RGB_W+:DM_RGB_W]),
+                .out_valid(lane_valid[lane]),
+                .out_ready(m_axis_tready),
+                .out_data (m_axis_tdata[lane*DM_RGB_W+:DM_RGB_W]),
+                .level    (lane_level[lane*LEVEL_W+:LEVEL_W])
+            );
+        end
+    endgenerate
 
     stn_fifo #(
-        .DATA_W(ENTRY_W),
+        .DATA_W(META_W),
         .DEPTH (DM_OUT_DEPTH)
-    ) u_fifo (
+    ) u_meta_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (chroma_valid),
-        .in_ready (fifo_in_ready),
-        .in_data  ({chroma_flag, chroma_ctx, chroma_eof, chroma_eol, chroma_sof, chroma_data}),
-        .out_valid(m_axis_tvalid),
+        .in_ready (lane_in_ready[DM_PPC]),
+        .in_data  ({chroma_flag, chroma_ctx, chroma_eof, chroma_eol, chroma_sof}),
+        .out_valid(lane_valid[DM_PPC]),
         .out_ready(m_axis_tready),
         .out_data (head),
-        .level    (fifo_level)
+        .level    (lane_level[DM_PPC*LEVEL_W+:LEVEL_W])
     );
 
-    wire head_sof = head[DM_OUT_W];
-    wire head_eol = head[DM_OUT_W+1];
-    wire head_eof = head[DM_OUT_W+2];
-    wire head_ctx = head[DM_OUT_W+3];
-    wire head_flag = head[DM_OUT_W+4];
+    assign m_axis_tvalid = lane_valid[DM_PPC];
+
+    wire head_sof = head[0];
+    wire head_eol = head[1];
+    wire head_eof = head[2];
+    wire head_ctx = head[3];
+    wire head_flag = head[4];
     wire pop = m_axis_tvalid && m_axis_tready;
 
     // OUTPUT FRAMING
-    assign m_axis_tdata   = head[DM_OUT_W-1:0];
     assign m_axis_tuser   = m_axis_tvalid && head_sof;
     assign m_axis_tlast   = m_axis_tvalid && head_eol;
     assign out_frame_done = pop && head_eof;
