@@ -28,6 +28,15 @@ DEFAULT_BUILD = {"PIXELS_PER_CLOCK": 4, "MAX_WIDTH": 4096, "MAX_HEIGHT": 4096, "
 
 RTL_LIST = "rtl/stn_top.f"
 TB_LIST = "dv/tb/tb.f"
+
+# Demosaic cases are named dm_*, with their own build, bench and model
+DM_PREFIX = "dm_"
+DM_PARAMETERS = ["PIXELS_PER_CLOCK", "MAX_WIDTH", "MAX_HEIGHT"]
+DM_DEFAULT_BUILD = {"PIXELS_PER_CLOCK": 4, "MAX_WIDTH": 4096, "MAX_HEIGHT": 4096}
+DM_RTL_LIST = "rtl/stn_dm_top.f"
+DM_TB_LIST = "dv/tb/tb_dm.f"
+DM_GENERATORS = ["dv/model/dm_gen_case.py", "dv/model/dm_scenario.py"]
+DM_TARGETS = "dv/model/dm_targets.py"
 SEED = 1
 RUN_TIMEOUT = 3600
 COMPILE_TIMEOUT = 3600
@@ -104,6 +113,21 @@ class Test:
         self.seconds = 0.0
         self.known = False
         self.build_dir = None
+        self.block = "dm" if kind == "case" and is_demosaic(name) else "top"
+        if self.block == "dm":
+            self.top = "tb_dm_top"
+            self.dut = "stn_dm_top"
+
+
+def is_demosaic(name):
+    return os.path.basename(name).startswith(DM_PREFIX)
+
+
+def dm_generator():
+    for path in DM_GENERATORS:
+        if os.path.isfile(os.path.join(ROOT, path)):
+            return path
+    return DM_GENERATORS[0]
 
 
 def read_list(path):
@@ -162,7 +186,9 @@ def prepare(test):
     shutil.rmtree(test.case_dir, ignore_errors=True)
     os.makedirs(test.case_dir)
     env = dict(os.environ, CASE_DIR=test.case_dir)
-    if test.kind == "case":
+    if test.kind == "case" and test.block == "dm":
+        commands = [[sys.executable, dm_generator(), test.scenario, "--out", test.case_dir]]
+    elif test.kind == "case":
         commands = [[sys.executable, "dv/model/gen_case.py", test.scenario, "--out", test.case_dir]]
     else:
         commands = [["bash", "-c", command] for command in test.pre]
@@ -178,12 +204,21 @@ def prepare(test):
     if test.kind == "case":
         with open(os.path.join(test.case_dir, "config.json")) as handle:
             test.config = json.load(handle)
-        params = dict(DEFAULT_BUILD)
-        params.update(test.config.get("build", {}))
+        build = test.config.get("build", {})
+        if test.block == "dm":
+            unknown = sorted(set(build) - set(DM_PARAMETERS))
+            if unknown:
+                test.status = "FAIL"
+                test.detail = "build parameters the demosaic does not have: %s" % ", ".join(unknown)
+                return test
+            params = dict(DM_DEFAULT_BUILD)
+        else:
+            params = dict(DEFAULT_BUILD)
+        params.update(build)
         test.params = params
         test.plusargs = dict(test.config.get("plusargs", {}))
         test.plusargs["case_dir"] = test.case_dir
-        test.files = top_files()
+        test.files = dm_files() if test.block == "dm" else top_files()
     else:
         test.plusargs = {k: str(v).replace("$CASE_DIR", test.case_dir) for k, v in test.plusargs.items()}
     return test
@@ -192,6 +227,10 @@ def prepare(test):
 def top_files():
     macros = sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "dv/macros/*.v")))
     return ["-f", RTL_LIST] + macros + ["-f", TB_LIST]
+
+
+def dm_files():
+    return ["-f", DM_RTL_LIST, "-f", DM_TB_LIST]
 
 
 def last_line(text):
@@ -374,7 +413,8 @@ def run_test(sim, recipe, test):
 
 
 def measure(test):
-    command = [sys.executable, "dv/model/targets.py", test.case_dir, "--measure"] + test.config["measure"]
+    script = DM_TARGETS if test.block == "dm" else "dv/model/targets.py"
+    command = [sys.executable, script, test.case_dir, "--measure"] + test.config["measure"]
     result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     with open(os.path.join(test.case_dir, "measure.log"), "w") as log:
         log.write(result.stdout)
@@ -394,12 +434,16 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep the case folders of passing tests")
     parser.add_argument("--rtl", default=RTL_LIST, help="file list of the top level")
     parser.add_argument("--tb", default=TB_LIST, help="file list of the top-level testbench")
+    parser.add_argument("--dm-rtl", default=DM_RTL_LIST, help="file list of the demosaic")
+    parser.add_argument("--dm-tb", default=DM_TB_LIST, help="file list of the demosaic testbench")
     parser.add_argument("--seed", type=int, default=SEED, help="simulator seed")
     parser.add_argument("--cases", default=CASES, help="folder of the case folders")
     args = parser.parse_args()
     globals()["CASES"] = os.path.abspath(args.cases)
     globals()["RTL_LIST"] = args.rtl
     globals()["TB_LIST"] = args.tb
+    globals()["DM_RTL_LIST"] = args.dm_rtl
+    globals()["DM_TB_LIST"] = args.dm_tb
     globals()["SEED"] = args.seed
 
     sim = args.sim or default_simulator()

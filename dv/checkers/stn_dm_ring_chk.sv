@@ -1,0 +1,125 @@
+// Invariants of stn_dm_ring from its ports: allocation against free rows, read latency, framing.
+//
+// bind stn_dm_ring stn_dm_ring_chk #(
+//     .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+//     .MAX_WIDTH       (MAX_WIDTH),
+//     .ROWS            (ROWS),
+//     .HALF            (HALF),
+//     .EXT_ALLOC       (EXT_ALLOC)
+// ) u_ring_chk (.*);
+module stn_dm_ring_chk #(
+    parameter PIXELS_PER_CLOCK = 4,
+    parameter MAX_WIDTH        = 4096,
+    parameter ROWS             = 8,
+    parameter HALF             = 2,
+    parameter EXT_ALLOC        = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic src_valid,
+    input logic ring_ready,
+    input logic src_sof,
+    input logic src_eol,
+    input logic src_alloc,
+    input logic ring_free,
+    input logic dst_free,
+    input logic ring_alloc,
+    input logic dst_ready,
+    input logic ring_issue,
+    input logic ring_valid,
+    input logic ring_sof,
+    input logic ring_sol,
+    input logic ring_eol,
+    input logic ring_eof
+);
+
+  `include "stn_dm_defs.vh"
+
+  // Assertions sample the reset synchronously through disable iff, which is intended.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // OCCUPANCY
+  // A row is open from its allocation until its last beat is written. Rows are released only
+  // after they are complete, so ROWS open rows mean the ring is full.
+  logic at_row_start;  // the next written beat is the first of its row
+  int   open_rows;
+  int   rows_started;  // consumer row reads started and not yet seen at the window
+  logic [DM_RING_RD_LAT-1:0] issue_pipe;
+
+  wire  row_opens = EXT_ALLOC != 0 ? src_alloc : src_valid && at_row_start;
+  wire  row_closes = src_valid && src_eol;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      at_row_start <= 1'b1;
+      open_rows    <= 0;
+      rows_started <= 0;
+      issue_pipe   <= '0;
+    end else begin
+      if (src_valid) at_row_start <= src_eol;
+      open_rows <= open_rows + int'(row_opens) - int'(row_closes);
+      rows_started <= rows_started + int'(ring_alloc) - int'(ring_valid && ring_sol);
+      issue_pipe <= {issue_pipe[DM_RING_RD_LAT-2:0], ring_issue};
+    end
+  end
+
+  a_open_rows : assert property (@(posedge clk) disable iff (!rst_n)
+      open_rows >= 0 && open_rows <= ROWS)
+  else $error("%0d rows open in a ring of %0d", open_rows, ROWS);
+
+  a_write_allocated : assert property (@(posedge clk) disable iff (!rst_n)
+      row_closes |-> open_rows > 0 || row_opens)
+  else $error("row completed that was never allocated");
+
+  generate
+    if (EXT_ALLOC != 0) begin : g_external
+      a_alloc_free : assert property (@(posedge clk) disable iff (!rst_n) src_alloc |-> ring_free)
+      else $error("row allocated while the ring is full");
+
+      a_full : assert property (@(posedge clk) disable iff (!rst_n) open_rows == ROWS |-> !ring_free)
+      else $error("ring_free high with all %0d rows open", ROWS);
+
+      a_ready_high : assert property (@(posedge clk) disable iff (!rst_n) ring_ready)
+      else $error("ring_ready low on a ring its producer allocates");
+
+      c_full : cover property (@(posedge clk) rst_n && !ring_free);
+    end else begin : g_internal
+      a_first_beat_ready : assert property (@(posedge clk) disable iff (!rst_n)
+          src_valid && at_row_start |-> ring_ready)
+      else $error("first beat of a row written while ring_ready is low");
+
+      a_full : assert property (@(posedge clk) disable iff (!rst_n)
+          open_rows == ROWS && at_row_start |-> !ring_ready)
+      else $error("ring_ready high with all %0d rows open", ROWS);
+
+      c_held_off : cover property (@(posedge clk) rst_n && at_row_start && !ring_ready);
+    end
+  endgenerate
+
+  // CONSUMER
+  a_alloc_dst_free : assert property (@(posedge clk) disable iff (!rst_n) ring_alloc |-> dst_free)
+  else $error("row read started while the next ring has no free row");
+
+  a_issue_ready : assert property (@(posedge clk) disable iff (!rst_n) ring_issue |-> dst_ready)
+  else $error("beat read while dst_ready is low");
+
+  a_read_latency : assert property (@(posedge clk) disable iff (!rst_n)
+      ring_valid == issue_pipe[DM_RING_RD_LAT-1])
+  else $error("ring_valid %b, issued %0d clocks before %b", ring_valid, DM_RING_RD_LAT,
+              issue_pipe[DM_RING_RD_LAT-1]);
+
+  a_rows_started : assert property (@(posedge clk) disable iff (!rst_n)
+      rows_started >= 0 && rows_started <= 1)
+  else $error("%0d row reads started ahead of their first beat", rows_started);
+
+  a_window_framing : assert property (@(posedge clk) disable iff (!rst_n)
+      ring_valid |-> (!ring_sof || ring_sol) && (!ring_eof || ring_eol))
+  else $error("frame start or end away from a row start or end: sof %b sol %b eol %b eof %b",
+              ring_sof, ring_sol, ring_eol, ring_eof);
+
+  // COVERS
+  c_all_open : cover property (@(posedge clk) rst_n && open_rows == ROWS);
+  c_consumer_waits : cover property (@(posedge clk) rst_n && !dst_ready);
+  c_frame_end : cover property (@(posedge clk) rst_n && ring_valid && ring_eof);
+
+endmodule
