@@ -230,7 +230,8 @@ def top_files():
 
 
 def dm_files():
-    return ["-f", DM_RTL_LIST, "-f", DM_TB_LIST]
+    macros = sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "dv/macros/*.v")))
+    return ["-f", DM_RTL_LIST] + macros + ["-f", DM_TB_LIST]
 
 
 def last_line(text):

@@ -84,8 +84,16 @@ module stn_dm_out_chk #(
   a_issue_on_credit : assert property (@(posedge clk) disable iff (!rst_n) ring_issue |-> out_credit)
   else $error("chroma ring issued a beat without a credit");
 
+  // The credit is registered and starts low out of reset, so it is checked from the second cycle
+  logic settled;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settled <= 1'b0;
+    else settled <= 1'b1;
+  end
+
   a_credit_level : assert property (@(posedge clk) disable iff (!rst_n)
-      out_credit == (reserved < DM_OUT_DEPTH))
+      settled |-> out_credit == (reserved < DM_OUT_DEPTH))
   else $error("out_credit %b with %0d of %0d entries reserved", out_credit, reserved, DM_OUT_DEPTH);
 
   a_no_overflow : assert property (@(posedge clk) disable iff (!rst_n)

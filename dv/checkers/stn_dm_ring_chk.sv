@@ -46,8 +46,11 @@ module stn_dm_ring_chk #(
   int   rows_started;  // consumer row reads started and not yet seen at the window
   logic [DM_RING_RD_LAT-1:0] issue_pipe;
 
-  wire  row_opens = EXT_ALLOC != 0 ? src_alloc : src_valid && at_row_start;
-  wire  row_closes = src_valid && src_eol;
+  // src_valid and ring_ready are a valid/ready pair, and ring_ready is always high where the
+  // producer allocates
+  wire  write = src_valid && ring_ready;
+  wire  row_opens = EXT_ALLOC != 0 ? src_alloc : write && at_row_start;
+  wire  row_closes = write && src_eol;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,7 +59,7 @@ module stn_dm_ring_chk #(
       rows_started <= 0;
       issue_pipe   <= '0;
     end else begin
-      if (src_valid) at_row_start <= src_eol;
+      if (write) at_row_start <= src_eol;
       open_rows <= open_rows + int'(row_opens) - int'(row_closes);
       rows_started <= rows_started + int'(ring_alloc) - int'(ring_valid && ring_sol);
       issue_pipe <= {issue_pipe[DM_RING_RD_LAT-2:0], ring_issue};
@@ -84,9 +87,13 @@ module stn_dm_ring_chk #(
 
       c_full : cover property (@(posedge clk) rst_n && !ring_free);
     end else begin : g_internal
-      a_first_beat_ready : assert property (@(posedge clk) disable iff (!rst_n)
-          src_valid && at_row_start |-> ring_ready)
-      else $error("first beat of a row written while ring_ready is low");
+      a_ready_row_start : assert property (@(posedge clk) disable iff (!rst_n)
+          !at_row_start |-> ring_ready)
+      else $error("ring_ready low inside a row");
+
+      a_src_held : assert property (@(posedge clk) disable iff (!rst_n)
+          src_valid && !ring_ready |=> src_valid)
+      else $error("producer dropped a beat that the ring had not taken");
 
       a_full : assert property (@(posedge clk) disable iff (!rst_n)
           open_rows == ROWS && at_row_start |-> !ring_ready)
