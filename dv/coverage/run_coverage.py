@@ -17,6 +17,16 @@ OUT = os.path.join(ROOT, "build", "coverage")
 LIMIT = 90.0
 DECISIONS = ("if", "else", "elsif", "case")
 
+# The demosaic's own RTL is measured on its own, over the demosaic cases, which are the only
+# ones that build it. The shared cells stay with stn_top's figures.
+DM_FILES = re.compile(r"rtl/(stn_dm_top\.v|units/stn_dm_\w+\.v)$")
+DM_LIST = os.path.join("rtl", "stn_dm_top.f")
+DM_CHECKERS = "dv/checkers/stn_dm_"
+
+
+def group_of(name):
+    return "demosaic" if DM_FILES.search(name) else "stn_top"
+
 
 # TEST RUNS
 def export_tree(revision):
@@ -157,17 +167,20 @@ def summarize(points, lines, exclusions):
 def write_summary(files, covers, exclusions, results, label):
     rows = []
     totals = [0, 0, 0, 0]
+    groups = collections.defaultdict(lambda: [0, 0, 0, 0])
     for name in sorted(files):
         line_map, branch_map = files[name]["lines"], files[name]["branches"]
         figures = [sum(line_map.values()), len(line_map), sum(branch_map.values()), len(branch_map)]
         totals = [a + b for a, b in zip(totals, figures)]
+        groups[group_of(name)] = [a + b for a, b in zip(groups[group_of(name)], figures)]
         rows.append((name, figures))
     out = ["Line and branch coverage of rtl/ (%s, %d test runs)" % (label, len(results)),
            "Branches are the outcomes of every if, case item and ?: operator.",
            "Counts are summed over instances, builds and tests.", ""]
     form = "%-34s %13s %7s %13s %7s"
     out.append(form % ("file", "lines", "", "branches", ""))
-    for name, (lh, lt, bh, bt) in rows + [("total", totals)]:
+    group_rows = [("total " + group, groups[group]) for group in sorted(groups)]
+    for name, (lh, lt, bh, bt) in rows + group_rows + [("total", totals)]:
         out.append(form % (name, "%d/%d" % (lh, lt), "%.1f%%" % percent(lh, lt),
                            "%d/%d" % (bh, bt), "%.1f%%" % percent(bh, bt)))
     out += ["", "Exclusions applied (file:lines, points and lines removed, stale when its text is gone)"]
@@ -183,6 +196,13 @@ def write_summary(files, covers, exclusions, results, label):
         missed = [n for n, hit in files[name]["lines"].items() if not hit]
         if missed:
             out.append("  %s: %s" % (name, ranges(missed)))
+    out += ["", "Cover properties hit, per checker file"]
+    per_file = collections.Counter()
+    for name, count in covers.items():
+        per_file[name.split(":", 1)[0]] += 1 if count else 0
+    out += ["  %s: %d of %d" % (name, per_file[name],
+                                sum(1 for c in covers if c.split(":", 1)[0] == name))
+            for name in sorted(per_file)] or ["  none"]
     out += ["", "Cover properties never hit (each one fails the run)"]
     out += ["  " + name for name, count in sorted(covers.items()) if not count] or ["  none"]
     out += ["", "Failed test runs"]
@@ -190,7 +210,7 @@ def write_summary(files, covers, exclusions, results, label):
     os.makedirs(OUT, exist_ok=True)
     with open(os.path.join(OUT, "summary.txt"), "w") as handle:
         handle.write("\n".join(out) + "\n")
-    return totals
+    return groups
 
 
 # MAIN
@@ -233,14 +253,23 @@ def main():
         points, lines, covers = {}, {}, {}
     exclusions = read_exclusions(os.path.join(HERE, "exclusions.txt"), tree)
     files = summarize(points, lines, exclusions)
-    lh, lt, bh, bt = write_summary(files, covers, exclusions, results, label)
+    groups = write_summary(files, covers, exclusions, results, label)
 
-    checks = list(results.values()) + [lt > 0 and percent(lh, lt) >= LIMIT,
-                                       bt > 0 and percent(bh, bt) >= LIMIT,
-                                       all(entry[3] >= 0 for entry in exclusions),
+    # The demosaic is measured whenever its RTL is in the tree, so a list without its cases fails
+    measured = ["stn_top"]
+    if os.path.isfile(os.path.join(tree, DM_LIST)):
+        measured.append("demosaic")
+    checks = list(results.values()) + [all(entry[3] >= 0 for entry in exclusions),
                                        bool(covers) and all(covers.values())]
-    print("line coverage %.1f%% (%d/%d), branch coverage %.1f%% (%d/%d)"
-          % (percent(lh, lt), lh, lt, percent(bh, bt), bh, bt))
+    if "demosaic" in measured:
+        checks.append(any(name.startswith(DM_CHECKERS) for name in covers))
+        if not checks[-1]:
+            print("no cover property of the demosaic checkers was counted")
+    for group in measured:
+        lh, lt, bh, bt = groups[group]
+        checks += [lt > 0 and percent(lh, lt) >= LIMIT, bt > 0 and percent(bh, bt) >= LIMIT]
+        print("%s: line coverage %.1f%% (%d/%d), branch coverage %.1f%% (%d/%d)"
+              % (group, percent(lh, lt), lh, lt, percent(bh, bt), bh, bt))
     print("summary in %s" % os.path.relpath(os.path.join(OUT, "summary.txt")))
     print("%d passed, %d failed" % (checks.count(True), checks.count(False)))
     return 0 if all(checks) else 1
