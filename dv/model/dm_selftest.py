@@ -1,0 +1,492 @@
+#!/usr/bin/env python3
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import stn_dm_model as dm  # noqa: E402
+import stn_model as m  # noqa: E402
+
+FAILURES = []
+CHECKS = []
+
+
+def check(name, seen, expected):
+    CHECKS.append(name)
+    seen = np.asarray(seen)
+    expected = np.asarray(expected)
+    if seen.shape != expected.shape or not np.array_equal(seen, expected):
+        FAILURES.append(name)
+        print("FAIL %s: seen %s, expected %s" % (name, seen.tolist(), expected.tolist()))
+
+
+def config(width, height, phase=0, threshold=0, chroma=0, csw=None, cnoise=None, crange=None):
+    cfg = dm.default_cfg()
+    cfg.update({"width": width, "height": height, "phase": phase, "threshold": threshold,
+                "chroma_en": chroma})
+    cfg["csw"] = csw or [0] * dm.CSW_N
+    cfg["cnoise"] = cnoise or [0] * dm.CNOISE_N
+    cfg["crange"] = crange or [0] * dm.CRANGE_N
+    return cfg
+
+
+# GREEN BY HAND
+
+def green_cases():
+    # R site (4, 4) of an RGGB frame: row 100 200 [300] 400 500, column 1000 50 [300] 900 2000
+    raw = np.full((8, 16), 7, dtype=np.int64)
+    raw[4, 2:7] = [100, 200, 300, 400, 500]
+    raw[2:7, 4] = [1000, 50, 300, 900, 2000]
+    # lH = 0, gH = 200, eH = 1200; lV = -2400, gV = 3250, eV = -500
+    green, decision = dm.green_plane(raw, 0, 0)
+    check("green horizontal", [green[4, 4], decision[4, 4]], [300, dm.HORIZONTAL])
+    # T = 3050 makes gH + T = gV, which is not below it: the mean (1200 - 500 + 4) >> 3 = 88
+    green, decision = dm.green_plane(raw, 0, 3050)
+    check("green mean at the threshold", [green[4, 4], decision[4, 4]], [88, dm.MEAN])
+    green, decision = dm.green_plane(raw, 0, 3049)
+    check("green horizontal below the threshold", [green[4, 4], decision[4, 4]],
+          [300, dm.HORIZONTAL])
+    # transposed: the vertical estimate
+    green, decision = dm.green_plane(transpose_frame(raw), 0, 0)
+    check("green vertical", [green[4, 4], decision[4, 4]], [300, dm.VERTICAL])
+    # a G site keeps its raw value, and the decision is -1
+    check("green at a G site", [green[4, 7], decision[4, 7]], [7, -1])
+
+    # negative estimate clamps to 0: row 4000 0 [0] 0 4000 gives lH = -8000, gH = 8000,
+    # eH = -8000, and a flat column of 0 gives gV = 0, eV = 0: vertical, S = 0, G = 0
+    raw = np.zeros((8, 16), dtype=np.int64)
+    raw[4, 2] = 4000
+    raw[4, 6] = 4000
+    green, decision = dm.green_plane(raw, 0, 0)
+    check("green vertical flat", [green[4, 4], decision[4, 4]], [0, dm.VERTICAL])
+    # with T = 9000 the mean (-8000 + 0 + 4) >> 3 = -1000 clamps to 0
+    green, decision = dm.green_plane(raw, 0, 9000)
+    check("green clamp low", [green[4, 4], decision[4, 4]], [0, dm.MEAN])
+    # 4095 all round and 0 at two sides: horizontal estimate of 2 (4095 + 4095) + 8190 - 0 - 0
+    raw = np.full((8, 16), 4095, dtype=np.int64)
+    raw[4, 2] = 0
+    raw[4, 6] = 0
+    green, decision = dm.green_plane(raw, 0, 10000)
+    # eH = 16380 + 8190 = 24570, eV = 16380: mean (40950 + 4) >> 3 = 5119, clamped to 4095
+    check("green clamp high", [green[4, 4], decision[4, 4]], [4095, dm.MEAN])
+
+
+def transpose_frame(raw):
+    out = np.full((8, 16), 7, dtype=np.int64)
+    out[2:7, 4] = raw[4, 2:7]
+    out[4, 2:7] = raw[2:7, 4]
+    return out
+
+
+def green_mirror_cases():
+    # R at (0, 0) of RGGB: columns -1, -2 read 1, 2 and rows -1, -2 read 1, 2
+    raw = np.full((8, 16), 500, dtype=np.int64)
+    raw[0, 0:3] = [1000, 600, 800]
+    raw[1:3, 0] = [100, 900]
+    # lH = 2000 - 800 - 800 = 400, gH = 0 + 400, eH = 2 (1200) + 400 = 2800
+    # lV = 2000 - 1800 = 200, gV = 0 + 200, eV = 2 (200) + 200 = 600: vertical, G = (1200 + 4) >> 3
+    green, decision = dm.green_plane(raw, 0, 0)
+    check("green mirror top left", [green[0, 0], decision[0, 0]], [150, dm.VERTICAL])
+    # B at (7, 15) of RGGB: column 16 reads 14, 17 reads 13, row 8 reads 6, row 9 reads 5
+    raw = np.full((8, 16), 500, dtype=np.int64)
+    raw[7, 13:16] = [300, 1000, 2000]
+    raw[5:7, 15] = [2500, 1900]
+    # lH = 4000 - 600 = 3400, gH = 0 + 3400, eH = 2 (2000) + 3400 = 7400
+    # lV = 4000 - 5000 = -1000, gV = 0 + 1000, eV = 2 (3800) - 1000 = 6600: vertical
+    green, decision = dm.green_plane(raw, 0, 0)
+    check("green mirror bottom right", [green[7, 15], decision[7, 15]],
+          [(2 * 6600 + 4) >> 3, dm.VERTICAL])
+    # GRBG: R at (0, 15) and B at (7, 0)
+    raw = np.full((8, 16), 500, dtype=np.int64)
+    raw[0, 13:16] = [0, 400, 1000]
+    # lH = 2000 - 0 - 0 = 2000, gH = 2000, eH = 1600 + 2000 = 3600; lV = 1000, gV = 1000,
+    # eV = 2000 + 1000 = 3000: vertical, G = (6000 + 4) >> 3 = 750
+    green, decision = dm.green_plane(raw, 1, 0)
+    check("green mirror top right", [green[0, 15], decision[0, 15]], [750, dm.VERTICAL])
+    raw = np.full((8, 16), 500, dtype=np.int64)
+    raw[5:8, 0] = [100, 300, 700]
+    # lV = 1400 - 200 = 1200, gV = 1200, eV = 1200 + 1200 = 2400; lH = 400, gH = 400,
+    # eH = 2000 + 400 = 2400: horizontal, G = (4800 + 4) >> 3 = 600
+    green, decision = dm.green_plane(raw, 1, 0)
+    check("green mirror bottom left", [green[7, 0], decision[7, 0]], [600, dm.HORIZONTAL])
+
+
+# RED AND BLUE BY HAND
+
+def red_blue_cases():
+    # With G given, D = I - G at the R and B sites of RGGB
+    height, width = 8, 16
+    raw = np.full((height, width), 1000, dtype=np.int64)
+    green = np.full((height, width), 1000, dtype=np.int64)
+    # G site (2, 3), a red row: R at (2, 2) and (2, 4), B at (1, 3) and (3, 3)
+    raw[2, 2], raw[2, 4] = 997, 1000            # D = -3 and 0: (-3 + 0 + 1) >> 1 = -1
+    raw[1, 3], raw[3, 3] = 1006, 1001           # D = 6 and 1: (7 + 1) >> 1 = 4
+    cr, cb, decision = dm.red_blue(raw, green, 0, 0)
+    check("rb at a G site of a red row", [cr[2, 3], cb[2, 3], decision[2, 3]], [-1, 4, -1])
+    # G site (3, 2), a blue row: B at (3, 1) and (3, 3), R at (2, 2) and (4, 2)
+    raw[3, 1] = 996                             # B: D = -4 and 1: (-3 + 1) >> 1 = -1
+    raw[4, 2] = 1002                            # R: D = -3 and 2: (-1 + 1) >> 1 = 0
+    cr, cb, decision = dm.red_blue(raw, green, 0, 0)
+    check("rb at a G site of a blue row", [cr[3, 2], cb[3, 2]], [0, -1])
+
+    # R site (4, 4): diagonal B sites (3, 3), (5, 5), (3, 5), (5, 3)
+    raw = np.full((height, width), 1000, dtype=np.int64)
+    green = np.full((height, width), 1000, dtype=np.int64)
+    raw[4, 4] = 1200
+    raw[3, 3], raw[5, 5], raw[3, 5], raw[5, 3] = 1010, 1030, 1100, 1500
+    # dD1 = |1010 - 1030| + 0 = 20, dD2 = |1100 - 1500| = 400: first, (10 + 30 + 1) >> 1 = 20
+    cr, cb, decision = dm.red_blue(raw, green, 0, 0)
+    check("rb diagonal first", [cr[4, 4], cb[4, 4], decision[4, 4]], [200, 20, dm.DIAG_FIRST])
+    # T = 380: 20 + 380 = 400 is not below 400, so the mean (40 + 600 + 2) >> 2 = 160
+    cr, cb, decision = dm.red_blue(raw, green, 0, 380)
+    check("rb diagonal mean", [cb[4, 4], decision[4, 4]], [160, dm.DIAG_MEAN])
+    # rounded G enters the gradients: 2 G(4, 4) - G(3, 5) - G(5, 3) of 2400 - 1000 - 1000 = 400
+    # makes dD2 = 800, and G(3, 3) = 1700 makes dD1 = 20 + |2400 - 1700 - 1000| = 320
+    green[4, 4] = 1200
+    green[3, 3] = 1700
+    cr, cb, decision = dm.red_blue(raw, green, 0, 0)
+    # D(3, 3) = 1010 - 1700 = -690: (-690 + 30 + 1) >> 1 = -330
+    check("rb diagonal with G", [cr[4, 4], cb[4, 4], decision[4, 4]], [0, -330, dm.DIAG_FIRST])
+    # the second diagonal, at a B site of BGGR (4, 4): (100 + 500 + 1) >> 1 = 300
+    raw = np.full((height, width), 1000, dtype=np.int64)
+    green = np.full((height, width), 1000, dtype=np.int64)
+    raw[3, 3], raw[5, 5], raw[3, 5], raw[5, 3] = 1000, 1900, 1100, 1500
+    cr, cb, decision = dm.red_blue(raw, green, 3, 0)
+    check("rb diagonal second", [cr[4, 4], cb[4, 4], decision[4, 4]], [300, 0, dm.DIAG_SECOND])
+    # negative mean rounds towards minus infinity: S1 + S2 = -7, (-7 + 2) >> 2 = -2
+    raw = np.full((height, width), 1000, dtype=np.int64)
+    raw[3, 3], raw[5, 5], raw[3, 5], raw[5, 3] = 997, 998, 999, 999
+    cr, cb, decision = dm.red_blue(raw, green, 0, 10)
+    check("rb negative mean", [cb[4, 4], decision[4, 4]], [-2, dm.DIAG_MEAN])
+
+
+def red_blue_mirror_cases():
+    height, width = 8, 16
+    green = np.full((height, width), 2000, dtype=np.int64)
+    # R at (0, 0) of RGGB: the B diagonals (-1, -1), (1, 1), (-1, 1), (1, -1) all read (1, 1)
+    raw = np.full((height, width), 2000, dtype=np.int64)
+    raw[1, 1] = 2100
+    cr, cb, decision = dm.red_blue(raw, green, 0, 0)
+    check("rb mirror corner", [cb[0, 0], decision[0, 0]], [100, dm.DIAG_MEAN])
+    # G at (0, 1): column mean of B at (-1, 1) and (1, 1), both (1, 1)
+    check("rb mirror top G", [cb[0, 1], cr[0, 1]], [100, 0])
+    # G at (7, 0) of RGGB sits in a blue row: row mean of B at (7, -1) = (7, 1) and (7, 1)
+    raw = np.full((height, width), 2000, dtype=np.int64)
+    raw[7, 1] = 1901
+    cr, cb, decision = dm.red_blue(raw, green, 0, 0)
+    check("rb mirror left G", [cb[7, 0], cr[7, 0]], [-99, 0])
+    # G at (6, 15) of RGGB sits in a red row: R at (6, 14) and (6, 16) = (6, 14)
+    raw = np.full((height, width), 2000, dtype=np.int64)
+    raw[6, 14] = 2333
+    cr, cb, decision = dm.red_blue(raw, green, 0, 0)
+    check("rb mirror right G", [cr[6, 15], cb[6, 15]], [333, 0])
+
+
+# CHROMA ARITHMETIC BY HAND
+
+def chroma_cases():
+    # the reciprocal of NORM(1040400) = 1040400 >> 4 = 65025: i = 126, g = 1,
+    # T[126] = 66052, T[127] = 65793, RCP = 66052 - ((259 + 128) >> 8) = 66051
+    check("norm", m.norm(1040400), 65025)
+    check("rcp", m.rcp(65025), 66051)
+    # SIGMA_C at G = 1000 with knots 16k + 40: k = 3, f = 232,
+    # (256 * 88 + 16 * 232 + 128) >> 8 = (22528 + 3712 + 128) >> 8 = 103
+    cnoise = [16 * k + 40 for k in range(dm.CNOISE_N)]
+    check("sigma_c", dm.sigma_c(1000, cnoise), 103)
+    check("sigma_c floor", dm.sigma_c(0, [3] * dm.CNOISE_N), 16)
+    # a falling knot pair: k = 0, f = 128, (256 * 100 - 50 * 128 + 128) >> 8 = 75
+    check("sigma_c falling", dm.sigma_c(128, [100, 50] + [0] * 15), 75)
+    # RATIO(100, 160): e = 7, NORM = 160 << 8 = 40960, i = 32, g = 0, RCP = T[32] = 104858,
+    # (100 * 104858 + 512) >> 10 = 10240
+    check("ratio", m.ratio(100, 160), 10240)
+    # WR at v = 300 with CRANGE[1] = 200, CRANGE[2] = 100: k = 1, f = 44,
+    # (256 * 200 - 100 * 44 + 8) >> 4 = (51200 - 4400 + 8) >> 4 = 2925
+    crange = [255, 200, 100] + [50] * 13
+    check("range weight", dm.range_weight(300, crange), 2925)
+    # the last knot falls to zero: v = 4000, k = 15, f = 160, (256 * 50 - 50 * 160 + 8) >> 4 = 300
+    check("range weight last knot", dm.range_weight(4000, crange), 300)
+    check("range weight beyond", dm.range_weight([4095, 4096, 9000], crange), [3, 0, 0])
+    # signed mean with a lone center weight: w = 255 * 4080 = 1040400, SR = 100 w
+    # (104040000 * 66051 + 2^35) >> 36 = 100, and the sign is kept
+    check("signed mean", dm.signed_mean([104040000, -104040000, 0], 1040400), [100, -100, 0])
+    # clamp of the magnitude: SR = 5000 SW
+    check("signed mean clamp", dm.signed_mean([5000 * 1040400, -5000 * 1040400], 1040400),
+          [4095, -4095])
+    # SW = 3, SR = 4: RCP(NORM(3)) = RCP(49152) = T[64] - 0 = 87381,
+    # (4 * 87381 + 2^17) >> 18 = (349524 + 131072) >> 18 = 1
+    check("signed mean small", dm.signed_mean(4, 3), 1)
+    # weight classes
+    check("classes", [dm.weight_class(dy, dx) for dy, dx in
+                      [(0, 0), (0, 2), (-2, 0), (2, 2), (-4, 0), (0, 4), (2, -4), (-4, 2), (4, 4)]],
+          [0, 1, 1, 2, 3, 3, 4, 4, 5])
+
+
+def chroma_filter_cases():
+    height, width = 8, 16
+    green = np.full((height, width), 1000, dtype=np.int64)
+    cr = np.zeros((height, width), dtype=np.int64)
+    cb = np.zeros((height, width), dtype=np.int64)
+    # every weight zero but the forced center of 1: each pixel keeps its own differences
+    cr[3, 5] = 50
+    cb[3, 5] = -70
+    cfg = config(width, height, chroma=1)
+    red, green_out, blue = dm.chroma_filter(green, cr, cb, cfg)
+    check("chroma lone center", [red[3, 5], blue[3, 5], green_out[3, 5]], [1050, 930, 1000])
+    # off: R = clamp(G + Cr)
+    cr[0, 0] = -2000
+    cb[0, 0] = 3500
+    red, green_out, blue = dm.chroma_filter(green, cr, cb, config(width, height))
+    check("chroma off clamp", [red[0, 0], blue[0, 0]], [0, 4095])
+    # Equal weights everywhere with a range LUT of 255 out to 4 sigma. At (4, 6) every tap of
+    # class 1 and above reads 0 and the center 100, the sigma is far above the differences.
+    cr = np.zeros((height, width), dtype=np.int64)
+    cb = np.zeros((height, width), dtype=np.int64)
+    cr[4, 6] = 100
+    cfg = config(width, height, chroma=1, csw=[255, 0, 0, 0, 0, 0],
+                 cnoise=[4095] * dm.CNOISE_N, crange=[255] * dm.CRANGE_N)
+    red, _, blue = dm.chroma_filter(green, cr, cb, cfg)
+    check("chroma center class only", [red[4, 6], blue[4, 6], red[4, 4]], [1100, 1000, 1000])
+    # Class 1 weight 255 as well: the center sees itself and four zero taps at distance 2.
+    # v = RATIO(100, 4095): e = 11, NORM = 4095 << 4 = 65520, i = 127, g = 240,
+    # RCP = 65793 - ((257 * 240 + 128) >> 8) = 65793 - 241 = 65552,
+    # v = (100 * 65552 + 2^13) >> 14 = 400, WR = (256 * 255 + 0 + 8) >> 4 = 4080,
+    # every w = 1040400, SW = 5 w, SR = 100 w: NORM(5202000) = 5202000 >> 7 = 40640,
+    # i = 30, g = 192, T[30] = 106184, T[31] = 105517, RCP = 106184 - ((667 * 192 + 128) >> 8)
+    # = 106184 - 500 = 105684, Cr' = (104040000 * 105684 + 2^38) >> 39 = 20
+    cfg["csw"] = [255, 255, 0, 0, 0, 0]
+    red, _, blue = dm.chroma_filter(green, cr, cb, cfg)
+    check("chroma five taps", [red[4, 6], blue[4, 6]], [1020, 1000])
+    # a neighbour two pixels off sees the center as one of its five taps: also 20
+    check("chroma five taps neighbour", [red[4, 8], red[2, 6], red[4, 5]], [1020, 1020, 1000])
+    # Mirror: at (0, 0) the taps at dy = -2 and dx = -2 read (2, 0) and (0, 2), so the center
+    # counts once and (2, 0) and (0, 2) twice each
+    cr = np.zeros((height, width), dtype=np.int64)
+    cr[2, 0] = 200
+    red, _, _ = dm.chroma_filter(green, cr, cb, cfg)
+    # SR = 2 * 200 w over SW = 5 w: 80, within rounding of the reciprocal
+    check("chroma mirror top left", red[0, 0], 1080)
+    cr = np.zeros((height, width), dtype=np.int64)
+    cr[height - 3, width - 1] = 200
+    red, _, _ = dm.chroma_filter(green, cr, cb, cfg)
+    check("chroma mirror bottom right", red[height - 1, width - 1], 1080)
+
+
+# SCALAR REFERENCE ON RANDOM FRAMES
+
+def mirror(v, size):
+    if v < 0:
+        return -v
+    if v > size - 1:
+        return 2 * (size - 1) - v
+    return v
+
+
+def color_of(phase, y, x):
+    if (y % 2, x % 2) == dm.RED_SITE[phase]:
+        return "R"
+    if (y % 2, x % 2) == dm.BLUE_SITE[phase]:
+        return "B"
+    return "G"
+
+
+def scalar_demosaic(raw, cfg):
+    """Pixel by pixel, straight from the formulas"""
+    height, width = raw.shape
+    phase, t = cfg["phase"], cfg["threshold"]
+
+    def i_at(y, x):
+        return int(raw[mirror(y, height), mirror(x, width)])
+
+    green = np.zeros((height, width), dtype=np.int64)
+    h_count = v_count = 0
+    for y in range(height):
+        for x in range(width):
+            if color_of(phase, y, x) == "G":
+                green[y, x] = i_at(y, x)
+                continue
+            lh = 2 * i_at(y, x) - i_at(y, x - 2) - i_at(y, x + 2)
+            gh = abs(i_at(y, x - 1) - i_at(y, x + 1)) + abs(lh)
+            eh = 2 * (i_at(y, x - 1) + i_at(y, x + 1)) + lh
+            lv = 2 * i_at(y, x) - i_at(y - 2, x) - i_at(y + 2, x)
+            gv = abs(i_at(y - 1, x) - i_at(y + 1, x)) + abs(lv)
+            ev = 2 * (i_at(y - 1, x) + i_at(y + 1, x)) + lv
+            if gh + t < gv:
+                s, h_count = 2 * eh, h_count + 1
+            elif gv + t < gh:
+                s, v_count = 2 * ev, v_count + 1
+            else:
+                s = eh + ev
+            green[y, x] = min(4095, max(0, (s + 4) >> 3))
+
+    def g_at(y, x):
+        return int(green[mirror(y, height), mirror(x, width)])
+
+    def d_at(y, x):
+        return i_at(y, x) - g_at(y, x)
+
+    cr = np.zeros((height, width), dtype=np.int64)
+    cb = np.zeros((height, width), dtype=np.int64)
+    for y in range(height):
+        for x in range(width):
+            color = color_of(phase, y, x)
+            if color == "G":
+                row = (d_at(y, x - 1) + d_at(y, x + 1) + 1) >> 1
+                column = (d_at(y - 1, x) + d_at(y + 1, x) + 1) >> 1
+                if color_of(phase, y, x + 1) == "R":
+                    cr[y, x], cb[y, x] = row, column
+                else:
+                    cr[y, x], cb[y, x] = column, row
+                continue
+            d1 = abs(i_at(y - 1, x - 1) - i_at(y + 1, x + 1)) + abs(
+                2 * g_at(y, x) - g_at(y - 1, x - 1) - g_at(y + 1, x + 1))
+            d2 = abs(i_at(y - 1, x + 1) - i_at(y + 1, x - 1)) + abs(
+                2 * g_at(y, x) - g_at(y - 1, x + 1) - g_at(y + 1, x - 1))
+            s1 = d_at(y - 1, x - 1) + d_at(y + 1, x + 1)
+            s2 = d_at(y - 1, x + 1) + d_at(y + 1, x - 1)
+            if d1 + t < d2:
+                across = (s1 + 1) >> 1
+            elif d2 + t < d1:
+                across = (s2 + 1) >> 1
+            else:
+                across = (s1 + s2 + 2) >> 2
+            if color == "R":
+                cr[y, x], cb[y, x] = d_at(y, x), across
+            else:
+                cr[y, x], cb[y, x] = across, d_at(y, x)
+
+    rgb = np.zeros((height, width, 3), dtype=np.int64)
+    for y in range(height):
+        for x in range(width):
+            gc, crc, cbc = int(green[y, x]), int(cr[y, x]), int(cb[y, x])
+            if not cfg["chroma_en"]:
+                out_r, out_b = crc, cbc
+            else:
+                k, f = gc >> 8, gc & 255
+                noise = cfg["cnoise"]
+                s = max((256 * noise[k] + (noise[k + 1] - noise[k]) * f + 128) >> 8, 16)
+                e = s.bit_length() - 1
+                r = int(m.rcp(m.norm(s)))
+                table = list(cfg["crange"]) + [0]
+                sw = sr = sb = 0
+                for dy in (-4, -2, 0, 2, 4):
+                    for dx in (-4, -2, 0, 2, 4):
+                        ty, tx = mirror(y + dy, height), mirror(x + dx, width)
+                        tcr, tcb = int(cr[ty, tx]), int(cb[ty, tx])
+                        d = abs(tcr - crc) + abs(tcb - cbc)
+                        v = (d * r + (1 << (e + 2))) >> (e + 3)
+                        if v >= 4096:
+                            wr = 0
+                        else:
+                            k2, f2 = v >> 8, v & 255
+                            wr = (256 * table[k2] + (table[k2 + 1] - table[k2]) * f2 + 8) >> 4
+                        a, b = sorted((abs(dy) // 2, abs(dx) // 2))
+                        w = cfg["csw"][[(0, 0), (0, 1), (1, 1), (0, 2), (1, 2), (2, 2)].index((a, b))] * wr
+                        if dy == 0 and dx == 0:
+                            w = max(w, 1)
+                        sw += w
+                        sr += w * tcr
+                        sb += w * tcb
+                e2 = sw.bit_length() - 1
+                q = int(m.rcp(m.norm(sw)))
+
+                def mean(total):
+                    magnitude = min(4095, (abs(total) * q + (1 << (e2 + 16))) >> (e2 + 17))
+                    return magnitude if total >= 0 else -magnitude
+
+                out_r, out_b = mean(sr), mean(sb)
+            rgb[y, x] = [min(4095, max(0, gc + out_r)), gc, min(4095, max(0, gc + out_b))]
+    return rgb, h_count, v_count
+
+
+def random_frames():
+    rng = np.random.default_rng(20261)
+    for phase in range(4):
+        for chroma in (0, 1):
+            height, width = (8, 16) if phase % 2 else (10, 20)
+            smooth = rng.integers(1500, 2500, size=(height, width))
+            raw = np.where(rng.random((height, width)) < 0.3,
+                           rng.integers(0, 4096, size=(height, width)), smooth)
+            cfg = config(width, height, phase=phase, threshold=int(rng.integers(0, 300)),
+                         chroma=chroma, csw=[int(v) for v in rng.integers(0, 256, size=6)],
+                         cnoise=[int(v) for v in rng.integers(0, 4096, size=17)],
+                         crange=[int(v) for v in rng.integers(0, 256, size=16)])
+            res = dm.demosaic(raw, cfg)
+            rgb, h_count, v_count = scalar_demosaic(raw, cfg)
+            check("random frame phase %d chroma %d" % (phase, chroma), res.rgb, rgb)
+            check("random frame statistics phase %d chroma %d" % (phase, chroma),
+                  [res.green_h, res.green_v], [h_count, v_count])
+
+
+# REGISTERS AND INGRESS
+
+def register_cases():
+    model = dm.DmModel()
+    check("reset values", [model.read(a) for a in (dm.REG_ID, dm.REG_CTRL, dm.REG_GEOMETRY,
+                                                  dm.REG_THRESHOLD, dm.REG_CNOISE_BASE)],
+          [dm.DM_ID_VALUE, 0, 0, 0, 0])
+    model.write(dm.REG_GEOMETRY, 0xFFFFFFFF)
+    model.write(dm.REG_THRESHOLD, 0xFFFFFFFF)
+    model.write(dm.REG_CHROMA_SW1, 0xFFFFFFFF)
+    model.write(dm.REG_CRANGE_BASE + 60, 0x1FF)
+    model.write(dm.REG_CRANGE_BASE + 64, 0x1FF)      # CRANGE has 16 knots: unmapped
+    model.write(dm.REG_ID, 0)
+    check("masks", [model.read(a) for a in (dm.REG_GEOMETRY, dm.REG_THRESHOLD,
+                                            dm.REG_CHROMA_SW1, dm.REG_CRANGE_BASE + 60,
+                                            dm.REG_CRANGE_BASE + 64, dm.REG_ID)],
+          [0x1FFF3FFF, 0x3FFF, 0xFFFF, 0xFF, 0, dm.DM_ID_VALUE])
+    model.write(dm.REG_CHROMA_SW0, 0x44332211)
+    model.write(dm.REG_CHROMA_SW0, 0xAABBCCDD, strobe=0b0101)
+    check("strobe", model.read(dm.REG_CHROMA_SW0), 0x44BB22DD)
+    check("mapped", [model.regs.mapped(a) for a in (0x01C, 0x050, 0x054, 0x140, 0x144, 0x1BC)],
+          [False, True, False, True, False, True])
+
+    # two legal frames of 16 x 8 through the ingress; the second starts without tuser
+    model = dm.DmModel({"PIXELS_PER_CLOCK": 4})
+    model.write(dm.REG_GEOMETRY, (8 << 16) | 16)
+    frame = np.arange(128).reshape(8, 16)
+    for y in range(8):
+        for beat in range(4):
+            model.beat(frame[y, 4 * beat:4 * beat + 4], int(y == 0 and beat == 0), int(beat == 3))
+    # second frame: row 2 short by two beats, no tuser
+    for y in range(8):
+        beats = 2 if y == 2 else 4
+        for beat in range(beats):
+            model.beat(frame[y, 4 * beat:4 * beat + 4], 0, int(beat == beats - 1))
+    model.drain()
+    check("frames", [len(model.frames), model.read(dm.REG_FRAME_COUNT)], [2, 2])
+    check("frame status", model.read(dm.REG_FRAME_STATUS),
+          (1 << dm.ERR_MISSING_SOF) | (1 << dm.ERR_SHORT_LINE))
+    check("flagged rows", model.read(dm.REG_STAT_FLAGGED), 8)
+    check("short row padding", model.frames[1].image[2, 8:], [0] * 8)
+    check("irq status", model.read(dm.REG_IRQ_STATUS), 3)
+    model.write(dm.REG_IRQ_STATUS, 1)
+    model.write(dm.REG_ERR_STATUS, 1 << dm.ERR_SHORT_LINE)
+    check("w1c", [model.read(dm.REG_IRQ_STATUS), model.read(dm.REG_ERR_STATUS)],
+          [2, 1 << dm.ERR_MISSING_SOF])
+    # the expected stream: 64 beats with tuser on beats 0 and 32 and tlast on every fourth
+    beats = [item for item in model.expect if isinstance(item, tuple)]
+    check("output framing", [sum(b[1] for b in beats), sum(b[2] for b in beats), len(beats)],
+          [2, 16, 64])
+    rgb = model.frames[0].result.rgb
+    check("output packing", beats[1][0] & ((1 << 36) - 1),
+          int(rgb[0, 4, 0]) | (int(rgb[0, 4, 1]) << 12) | (int(rgb[0, 4, 2]) << 24))
+    check("cfg width", dm.cfg_layout()[1], 14 + 13 + 2 + 1 + 14 + 6 * 8 + 17 * 12 + 16 * 8)
+
+
+def main():
+    green_cases()
+    green_mirror_cases()
+    red_blue_cases()
+    red_blue_mirror_cases()
+    chroma_cases()
+    chroma_filter_cases()
+    random_frames()
+    register_cases()
+    print("dm_selftest: %d passed, %d failed" % (len(CHECKS) - len(FAILURES), len(FAILURES)))
+    sys.exit(1 if FAILURES else 0)
+
+
+if __name__ == "__main__":
+    main()
