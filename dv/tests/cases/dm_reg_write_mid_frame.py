@@ -37,12 +37,13 @@ def build(s):
     s.drain()
     s.check_results()
 
-    # Writes around the snapshot of a frame start: one clock before the first beat is presented
-    # (taken), two after (not taken) and one in the cycle of the copy, which may go either way.
+    # Writes around the snapshot of a frame start: two clocks before the first beat is presented
+    # (taken), four after (not taken) and one in the cycle of the copy, which may go either way.
+    # The testbench needs three clocks from one access to the next.
     s.write(dm.REG_CTRL, dm.CTRL_CHROMA_EN)
-    s.write_at("present", -1, dm.REG_THRESHOLD, 0)
-    s.write_at("present", 2, dm.REG_BAYER, 0)
+    s.write_at("present", -2, dm.REG_THRESHOLD, 0)
     s.write_at("present", 1, dm.REG_CTRL, 0)
+    s.write_at("present", 4, dm.REG_BAYER, 0)
     s.frame(frames[3])
     s.frame(frames[4])
     s.frame(frames[5])
