@@ -37,9 +37,6 @@ if {[info exists ::env(STN_PARAMS)]} {
         lappend overrides -parameter $word
     }
 }
-# The demosaic output buffer (40 beats of up to 149 bits) is held in flops by design, which is
-# above the default memory limit.
-set_memory_limit 8192
 read_rtl -top $top -include $root/rtl/include {*}$overrides {*}$sources
 read_sdc $root/syn/$top.sdc
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
