@@ -1,4 +1,4 @@
-// Demosaic top level: edge-directed green, color-difference red and blue, and an edge-preserving chroma filter for RAW12 Bayer video.
+// Demosaic top level with chroma denoise for RAW12 Bayer video.
 module stn_dm_top #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
