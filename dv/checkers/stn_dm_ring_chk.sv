@@ -186,6 +186,9 @@ module stn_dm_ring_chk #(
     c_valid_after_issue :
     cover property (@(posedge clk) disable iff (!rst_n) ring_issue ##1 !ring_issue ##1 ring_issue);
 
+    c_valid_from_issue :
+    cover property (@(posedge clk) disable iff (!rst_n) ring_valid && ring_eol ##1 ring_valid && ring_sol);
+
     // FRAMING
     a_framing_quiet :
     assert property (@(posedge clk) disable iff (!rst_n)

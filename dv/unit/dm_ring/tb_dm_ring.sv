@@ -376,6 +376,9 @@ module tb_dm_ring #(
             end
             if (EXT_ALLOC != 0 && ring_ready !== 1'b1) fail("ring_ready low with external allocation");
             if (EXT_ALLOC == 0 && src_valid && wr_beat != 0 && ring_ready !== 1'b1) fail("ring_ready low inside a row");
+            if (EXT_ALLOC == 0 && wr_beat == 0 && ring_ready !== (held_now() < ROWS)) begin
+                fail($sformatf("ring_ready %b before a row's first beat with %0d rows held", ring_ready, held_now()));
+            end
 
             // occupancy while the first frames stream unstalled
             if (rd_f < FAST_FRAMES && wr_row < fr_base[FAST_FRAMES] && start_cycle[0] > 0) begin
