@@ -120,9 +120,9 @@ module tb_dm_ring #(
     endfunction
 
     function automatic logic [BEAT_W-1:0] random_beat();
-        logic [BEAT_W-1:0] v;
+        logic [BEAT_W+31:0] v;
         for (int i = 0; i < BEAT_W; i += 32) v[i+:32] = rnd(RS_DATA);
-        return v;
+        return v[BEAT_W-1:0];
     endfunction
 
     task automatic add_frame(int w, int h, int mode, bit ctx);
