@@ -15,8 +15,8 @@ module tb_dm_ring #(
     localparam WIN      = 2 * K + 1;
     localparam WINDOW_W = WIN * BEAT_W;
     localparam NF_MAX   = 40;
-    localparam HMAX     = 24;
-    localparam RMAX     = NF_MAX * HMAX;     // rows of one run
+    localparam HMAX     = 24;                // random frames
+    localparam TALL_H   = 4096;
     localparam LAT      = 3;                 // last beat accepted to the first read that needs the row
     localparam FAST_FRAMES = 4;              // unstalled frames at the start of a run
 
@@ -110,7 +110,7 @@ module tb_dm_ring #(
     int fr_mode[NF_MAX];
     bit fr_ctx[NF_MAX];
     int fr_base[NF_MAX];                     // stream row of the frame's row 0
-    bit fr_flag[NF_MAX][HMAX];
+    bit fr_flag[NF_MAX][];
     logic [BEAT_W-1:0] fdata[NF_MAX][];      // row y, beat b at y * beats + b
 
     function automatic int mirror(int v, int n);
@@ -134,6 +134,7 @@ module tb_dm_ring #(
         fr_mode[f]  = mode;
         fr_ctx[f]   = ctx;
         fr_base[f]  = nrows;
+        fr_flag[f] = new[h];
         for (int y = 0; y < h; y++) fr_flag[f][y] = (pick(RS_PLAN, 0, 9) < 3);
         fdata[f] = new[h * fr_beats[f]];
         for (int i = 0; i < h * fr_beats[f]; i++) fdata[f][i] = random_beat();
@@ -166,6 +167,8 @@ module tb_dm_ring #(
         add_frame(MAX_WIDTH, 10, MODE_GAPS, 1'b1);
         for (int f = 0; f < 3; f++) add_frame(16, 8, MODE_FAST, 1'(f));
         add_frame(16, 8, MODE_SLOW_DST, 1'b1);
+        add_frame(32, TALL_H, MODE_FAST, 1'b0);
+        add_frame(16, 8, MODE_GAPS, 1'b1);
     endtask
 
     // RESULTS
@@ -196,8 +199,8 @@ module tb_dm_ring #(
     int wr_beat = 0;
     int wr_f = 0;
     int wr_y = 0;
-    longint done_cycle[RMAX];                // last beat accepted
-    longint alloc_cycle[RMAX];
+    longint done_cycle[];                    // last beat accepted
+    longint alloc_cycle[];
     int allocs = 0;
     int released = 0;
     bit ctx_busy[2];
@@ -208,7 +211,7 @@ module tb_dm_ring #(
     int rd_b = 0;
     bit rd_open = 1'b0;
     longint rd_last_cycle = -10;             // last beat of the previous row
-    longint start_cycle[RMAX];
+    longint start_cycle[];
     int beats_out = 0;
     int frames_out = 0;
 
@@ -315,6 +318,11 @@ module tb_dm_ring #(
             fast_rows++;
             if (late > 0) start_late_rows++;
             if (late > start_late_max) start_late_max = late;
+            if (late > 0) begin
+                fail($sformatf("unstalled frame %0d row %0d started %0d clocks late", rd_f, rd_y, late));
+            end else begin
+                n_pass++;
+            end
         end
 
         // clocks from each newly used row's completion to its first read
@@ -559,6 +567,10 @@ module tb_dm_ring #(
         void'($value$plusargs("watchdog=%d", watchdog));
         for (int i = 0; i < 5; i++) rng[i] = 64'h9E3779B97F4A7C15 * (seed + 64'(i) + 1) ^ 64'hD1B54A32D192ED03;
         plan_frames();
+        done_cycle  = new[nrows];
+        alloc_cycle = new[nrows];
+        start_cycle = new[nrows];
+        foreach (start_cycle[n]) start_cycle[n] = 0;
         $display("dm_ring: seed %0d, P %0d, MAX_WIDTH %0d, ROWS %0d, HALF %0d, PW %0d, EXT_ALLOC %0d, %0d frames",
                  seed, P, MAX_WIDTH, ROWS, HALF, PW, EXT_ALLOC, nf);
         for (int f = 0; f < nf; f++) begin
