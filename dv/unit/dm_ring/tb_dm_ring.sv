@@ -192,6 +192,7 @@ module tb_dm_ring #(
     longint cycle = 0;
     longint last_progress = 0;
     int watchdog = 20000;
+    int up_lat = 12;                         // unstalled upstream, row start to its first write, clocks - 1
     bit run_done = 1'b0;
 
     // producer side
@@ -462,7 +463,7 @@ module tb_dm_ring #(
             for (int y = 0; y < fr_h[f]; y++) begin
                 if (mode == MODE_SLOW_SRC) repeat (pick(RS_SRC, 0, 3 * beats)) @(negedge clk);
                 if (EXT_ALLOC != 0) begin
-                    while (allocs <= n || cycle < alloc_cycle[n] + ((mode == MODE_FAST) ? 12 : 1)) @(negedge clk);
+                    while (allocs <= n || cycle < alloc_cycle[n] + ((mode == MODE_FAST) ? up_lat : 1)) @(negedge clk);
                 end
                 for (int b = 0; b < beats; b++) begin
                     if (mode == MODE_GAPS || mode == MODE_SLOW_SRC) begin
@@ -565,6 +566,7 @@ module tb_dm_ring #(
         longint unsigned seed;
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
         void'($value$plusargs("watchdog=%d", watchdog));
+        void'($value$plusargs("up_lat=%d", up_lat));
         for (int i = 0; i < 5; i++) rng[i] = 64'h9E3779B97F4A7C15 * (seed + 64'(i) + 1) ^ 64'hD1B54A32D192ED03;
         plan_frames();
         done_cycle  = new[nrows];
