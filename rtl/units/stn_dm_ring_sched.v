@@ -95,7 +95,7 @@ module stn_dm_ring_sched #(
     reg                            frame_ok;
     reg                            frame_ctx;
     reg     [      DM_BEAT_AW-1:0] frame_beats_m1;
-    reg                            desc_ok;
+    reg                            plan_ok;
     reg                            ready_q;
 
     wire    [           CNT_W-1:0] ahead = rows_done - plan_center;
@@ -110,11 +110,11 @@ module stn_dm_ring_sched #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // ROW DESCRIPTOR
-    reg     [           REL_W-1:0] desc_below;  // rows below the center that the window reads
-    reg     [            ROWS-1:0] desc_mask;
-    reg     [WINDOW_ROWS*ROWS-1:0] desc_sel;
-    reg     [           REL_W-1:0] desc_release;
-    reg                            desc_last;
+    reg     [           REL_W-1:0] plan_below;  // rows below the center that the window reads
+    reg     [            ROWS-1:0] plan_mask;
+    reg     [WINDOW_ROWS*ROWS-1:0] plan_sel;
+    reg     [           REL_W-1:0] plan_release;
+    reg                            plan_last;
 
     wire    [           REL_W-1:0] below_now = (plan_left >= HALF_H) ? HALF_R : plan_left[REL_W-1:0];
     reg     [            ROWS-1:0] mask_now;
@@ -153,22 +153,22 @@ module stn_dm_ring_sched #(
         end
     end
 
-    // ACTIVE ROW
+    // STREAMED ROW
     reg                   active;
     reg  [DM_BEAT_AW-1:0] beat;
-    reg  [DM_BEAT_AW-1:0] act_beats_m1;
-    reg  [      ROWS-1:0] act_mask;
-    reg  [     REL_W-1:0] act_release;
+    reg  [DM_BEAT_AW-1:0] stream_beats_m1;
+    reg  [      ROWS-1:0] stream_mask;
+    reg  [     REL_W-1:0] stream_release;
 
     wire                  start = !active && ready_q && dst_free;
-    wire                  beat_last = active && (beat == act_beats_m1);
+    wire                  beat_last = active && (beat == stream_beats_m1);
     wire                  row_end = ring_issue && beat_last;
 
     assign ring_alloc    = start;
     assign ring_issue    = (active || start) && dst_ready;
-    assign sched_rd_req  = {ROWS{ring_issue}} & (active ? act_mask : desc_mask);
+    assign sched_rd_req  = {ROWS{ring_issue}} & (active ? stream_mask : plan_mask);
     assign sched_rd_addr = beat;
-    assign sched_release = row_end ? act_release : {REL_W{1'b0}};
+    assign sched_release = row_end ? stream_release : {REL_W{1'b0}};
     assign sched_sol     = (beat == {DM_BEAT_AW{1'b0}});
     assign sched_eol     = beat_last;
 
@@ -185,22 +185,22 @@ module stn_dm_ring_sched #(
             frame_ok       <= 1'b0;
             frame_ctx      <= 1'b0;
             frame_beats_m1 <= {DM_BEAT_AW{1'b0}};
-            desc_ok        <= 1'b0;
+            plan_ok        <= 1'b0;
             ready_q        <= 1'b0;
-            desc_below     <= {REL_W{1'b0}};
-            desc_mask      <= {ROWS{1'b0}};
-            desc_sel       <= {(WINDOW_ROWS * ROWS) {1'b0}};
-            desc_release   <= {REL_W{1'b0}};
-            desc_last      <= 1'b0;
+            plan_below     <= {REL_W{1'b0}};
+            plan_mask      <= {ROWS{1'b0}};
+            plan_sel       <= {(WINDOW_ROWS * ROWS) {1'b0}};
+            plan_release   <= {REL_W{1'b0}};
+            plan_last      <= 1'b0;
         end else begin
             plan_flag <= |(row_flag & plan_slot);
-            ready_q   <= !start && desc_ok && (ahead > {{(CNT_W - REL_W) {1'b0}}, desc_below});
+            ready_q   <= !start && plan_ok && (ahead > {{(CNT_W - REL_W) {1'b0}}, plan_below});
 
             if (start) begin
                 plan_center <= plan_center + 1'b1;
                 plan_slot   <= rotate(plan_slot, 1);
-                desc_ok     <= 1'b0;
-                if (desc_last) begin
+                plan_ok     <= 1'b0;
+                if (plan_last) begin
                     plan_top   <= {REL_W{1'b0}};
                     plan_first <= 1'b1;
                     plan_odd   <= 1'b0;
@@ -218,13 +218,13 @@ module stn_dm_ring_sched #(
                     frame_beats_m1 <= first_beats_m1[DM_BEAT_AW-1:0];
                     plan_left      <= first_height - 1'b1;
                 end
-                if (frame_ok && !desc_ok) begin
-                    desc_ok <= 1'b1;
-                    desc_below <= below_now;
-                    desc_mask <= mask_now;
-                    desc_sel <= sel_now;
-                    desc_last <= (plan_left == {HEIGHT_W{1'b0}});
-                    desc_release <= (plan_left == {HEIGHT_W{1'b0}}) ? ALL_R :
+                if (frame_ok && !plan_ok) begin
+                    plan_ok <= 1'b1;
+                    plan_below <= below_now;
+                    plan_mask <= mask_now;
+                    plan_sel <= sel_now;
+                    plan_last <= (plan_left == {HEIGHT_W{1'b0}});
+                    plan_release <= (plan_left == {HEIGHT_W{1'b0}}) ? ALL_R :
                         (plan_top == HALF_R) ? {{(REL_W - 1) {1'b0}}, 1'b1} : {REL_W{1'b0}};
                 end
             end
@@ -235,29 +235,29 @@ module stn_dm_ring_sched #(
     // A row has at least two beats, so the start clock never carries a row's last beat.
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            active       <= 1'b0;
-            beat         <= {DM_BEAT_AW{1'b0}};
-            act_beats_m1 <= {DM_BEAT_AW{1'b0}};
-            act_mask     <= {ROWS{1'b0}};
-            act_release  <= {REL_W{1'b0}};
-            sched_sel    <= {(WINDOW_ROWS * ROWS) {1'b0}};
-            sched_first  <= 1'b0;
-            sched_last   <= 1'b0;
-            sched_ctx    <= 1'b0;
-            sched_flag   <= 1'b0;
-            sched_odd    <= 1'b0;
+            active          <= 1'b0;
+            beat            <= {DM_BEAT_AW{1'b0}};
+            stream_beats_m1 <= {DM_BEAT_AW{1'b0}};
+            stream_mask     <= {ROWS{1'b0}};
+            stream_release  <= {REL_W{1'b0}};
+            sched_sel       <= {(WINDOW_ROWS * ROWS) {1'b0}};
+            sched_first     <= 1'b0;
+            sched_last      <= 1'b0;
+            sched_ctx       <= 1'b0;
+            sched_flag      <= 1'b0;
+            sched_odd       <= 1'b0;
         end else begin
             if (start) begin
-                active       <= 1'b1;
-                act_beats_m1 <= frame_beats_m1;
-                act_mask     <= desc_mask;
-                act_release  <= desc_release;
-                sched_sel    <= desc_sel;
-                sched_first  <= plan_first;
-                sched_last   <= desc_last;
-                sched_ctx    <= frame_ctx;
-                sched_flag   <= plan_flag;
-                sched_odd    <= plan_odd;
+                active          <= 1'b1;
+                stream_beats_m1 <= frame_beats_m1;
+                stream_mask     <= plan_mask;
+                stream_release  <= plan_release;
+                sched_sel       <= plan_sel;
+                sched_first     <= plan_first;
+                sched_last      <= plan_last;
+                sched_ctx       <= frame_ctx;
+                sched_flag      <= plan_flag;
+                sched_odd       <= plan_odd;
             end else if (row_end) begin
                 active <= 1'b0;
             end
