@@ -160,8 +160,8 @@ module stn_dm_chroma #(
     end
 
     // ROW EDGES
-    // left_hit[k]: the output beat is beat k of its row; right_hit[k]: it is k beats
-    // before the end of its row. Rows are at least SLOTS beats long.
+    // left_hit[k] is set when the output beat is beat k of its row, and right_hit[k]
+    // when it is k beats before the end of its row. Rows are at least SLOTS beats long.
     wire [LOOK-1:0] left_hit;
     wire [LOOK-1:0] right_hit;
 
