@@ -22,14 +22,6 @@ module stn_dm_ram_chk #(
   bit clocked = 0;
   always @(posedge clk) clocked <= 1'b1;
 
-  logic            read_q;
-  logic [ADDR_W-1:0] addr_q;
-
-  always @(posedge clk) begin
-    read_q <= en && !we;
-    addr_q <= addr;
-  end
-
   // A single port takes a read or a write in one clock. An enable or write enable that is not
   // a clean 0 or 1 means two drivers disagree, which is the symptom of two accesses at once.
   a_one_access : assert property (@(posedge clk) clocked |-> !$isunknown(en) &&
@@ -46,6 +38,6 @@ module stn_dm_ram_chk #(
   // COVERS
   c_write : cover property (@(posedge clk) clocked && en && we);
   c_read : cover property (@(posedge clk) clocked && en && !we);
-  c_read_after_write : cover property (@(posedge clk) clocked && en && !we && !read_q && $past(en));
+  c_last_entry : cover property (@(posedge clk) clocked && en && 32'(addr) == DEPTH - 1);
 
 endmodule

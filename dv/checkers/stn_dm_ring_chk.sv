@@ -66,6 +66,44 @@ module stn_dm_ring_chk #(
     end
   end
 
+  // RING OCCUPANCY
+  // Rows held are rows allocated less rows released. Releases are followed from the window:
+  // when the consumer's row r leaves, the frame's rows up to r - HALF are free, and at the end
+  // of a frame all of its rows. The ring may release a row up to one row read earlier than the
+  // window shows it, so one row of slack is allowed above ROWS.
+  int allocated;
+  int released;
+  int frame_base;  // ring rows of the frames already released
+  int window_row;  // consumer row within its frame
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated  <= 0;
+      released   <= 0;
+      frame_base <= 0;
+      window_row <= 0;
+    end else begin
+      allocated <= allocated + int'(row_opens);
+      if (ring_valid && ring_eol) begin
+        if (ring_eof) begin
+          frame_base <= frame_base + window_row + 1;
+          released   <= frame_base + window_row + 1;
+          window_row <= 0;
+        end else begin
+          if (window_row >= HALF) released <= frame_base + window_row - HALF + 1;
+          window_row <= window_row + 1;
+        end
+      end
+    end
+  end
+
+  wire [31:0] held = 32'(allocated - released);
+
+  a_occupancy : assert property (@(posedge clk) disable iff (!rst_n)
+      allocated >= released && allocated - released <= ROWS + 1)
+  else $error("%0d rows held in a ring of %0d (%0d allocated, %0d released)", allocated - released,
+              ROWS, allocated, released);
+
   a_open_rows : assert property (@(posedge clk) disable iff (!rst_n)
       open_rows >= 0 && open_rows <= ROWS)
   else $error("%0d rows open in a ring of %0d", open_rows, ROWS);
@@ -125,7 +163,9 @@ module stn_dm_ring_chk #(
               ring_sof, ring_sol, ring_eol, ring_eof);
 
   // COVERS
-  c_all_open : cover property (@(posedge clk) rst_n && open_rows == ROWS);
+  c_ring_full : cover property (@(posedge clk) rst_n && held == ROWS);
+  c_frames_back_to_back : cover property (@(posedge clk)
+      rst_n && ring_valid && ring_eof && allocated - released > HALF + 1);
   c_consumer_waits : cover property (@(posedge clk) rst_n && !dst_ready);
   c_frame_end : cover property (@(posedge clk) rst_n && ring_valid && ring_eof);
 

@@ -1,6 +1,8 @@
 // SETTINGS
 string case_dir = ".";
 int unsigned sink_stall_pct = 0;
+int unsigned sink_stall_run = 1;
+int unsigned sink_stall_left = 0;
 int unsigned src_seed = 1;
 int unsigned sink_seed = 3;
 int unsigned watchdog = 200000;
@@ -207,9 +209,23 @@ function automatic void discard_to_reset_mark();
 endfunction
 
 // OUTPUT SINK AND SCOREBOARD
+// A stall lasts one cycle, or up to sink_stall_run cycles when that is above one. A run of one
+// draws no extra numbers, so the ready pattern of a seed does not change.
 always @(posedge clk or negedge rst_n) begin
-  if (!rst_n) m_axis_tready <= 1'b0;
-  else m_axis_tready <= (sink_random() % 100) >= sink_stall_pct;
+  bit ready;
+  if (!rst_n) begin
+    m_axis_tready <= 1'b0;
+    sink_stall_left = 0;
+  end else begin
+    if (sink_stall_left > 0) begin
+      sink_stall_left--;
+      ready = 1'b0;
+    end else begin
+      ready = (sink_random() % 100) >= sink_stall_pct;
+      if (!ready && sink_stall_run > 1) sink_stall_left = sink_random() % sink_stall_run;
+    end
+    m_axis_tready <= ready;
+  end
 end
 
 always @(posedge clk) begin
@@ -735,6 +751,7 @@ endtask
 initial begin
   void'($value$plusargs("case_dir=%s", case_dir));
   void'($value$plusargs("sink_stall_pct=%d", sink_stall_pct));
+  void'($value$plusargs("sink_stall_run=%d", sink_stall_run));
   void'($value$plusargs("src_seed=%d", src_seed));
   void'($value$plusargs("sink_seed=%d", sink_seed));
   void'($value$plusargs("watchdog=%d", watchdog));
