@@ -37,9 +37,6 @@ if {[info exists ::env(STN_PARAMS)]} {
         lappend overrides -parameter $word
     }
 }
-# The demosaic output buffer (40 beats of up to 149 bits) is held in flops by design, which is
-# above the default memory limit.
-set_memory_limit 8192
 read_rtl -top $top -include $root/rtl/include {*}$overrides {*}$sources
 read_sdc $root/syn/$top.sdc
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
@@ -51,4 +48,5 @@ report_checks -path_count 400 -format end > $out/paths_end.rpt
 report_checks -path_count 5 > $out/paths_full.rpt
 report_cell_usage > $out/cells.rpt
 report_memories > $out/memories.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
 write_netlist $out/$top.v

@@ -1,172 +1,200 @@
-// Invariants of stn_dm_ring from its ports: allocation against free rows, read latency, framing.
-//
-// bind stn_dm_ring stn_dm_ring_chk #(
-//     .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-//     .MAX_WIDTH       (MAX_WIDTH),
-//     .ROWS            (ROWS),
-//     .HALF            (HALF),
-//     .EXT_ALLOC       (EXT_ALLOC)
-// ) u_ring_chk (.*);
+// Invariants of stn_dm_ring: RAM ports, row counts, allocation, read latency and framing.
 module stn_dm_ring_chk #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
     parameter ROWS             = 8,
     parameter HALF             = 2,
+    parameter PW               = 12,
     parameter EXT_ALLOC        = 0
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic src_valid,
-    input logic ring_ready,
-    input logic src_sof,
-    input logic src_eol,
-    input logic src_alloc,
-    input logic ring_free,
-    input logic dst_free,
-    input logic ring_alloc,
-    input logic dst_ready,
-    input logic ring_issue,
-    input logic ring_valid,
-    input logic ring_sof,
-    input logic ring_sol,
-    input logic ring_eol,
-    input logic ring_eof
+    clk,
+    rst_n,
+    src_valid,
+    ring_ready,
+    src_alloc,
+    ring_free,
+    dst_free,
+    ring_alloc,
+    dst_ready,
+    ring_issue,
+    ring_valid,
+    ring_ctx,
+    ring_sof,
+    ring_sol,
+    ring_eol,
+    ring_eof,
+    ring_flag,
+    ring_odd,
+    ram_wr_req,
+    ram_rd_req,
+    rows_alloc,
+    rows_done,
+    rows_released,
+    wr_valid_s1,
+    wr_row_open
 );
 
-  `include "stn_dm_defs.vh"
+    `include "stn_dm_defs.vh"
 
-  // Assertions sample the reset synchronously through disable iff, which is intended.
-  /* verilator lint_off SYNCASYNCNET */
+    // Assertions sample the reset synchronously through disable iff, which is intended.
+    /* verilator lint_off SYNCASYNCNET */
 
-  // OCCUPANCY
-  // A row is open from its allocation until its last beat is written. Rows are released only
-  // after they are complete, so ROWS open rows mean the ring is full.
-  logic at_row_start;  // the next written beat is the first of its row
-  int   open_rows;
-  int   rows_started;  // consumer row reads started and not yet seen at the window
-  logic [DM_RING_RD_LAT-1:0] issue_pipe;
+    input wire clk;
+    input wire rst_n;
+    input wire src_valid;
+    input wire ring_ready;
+    input wire src_alloc;
+    input wire ring_free;
+    input wire dst_free;
+    input wire ring_alloc;
+    input wire dst_ready;
+    input wire ring_issue;
+    input wire ring_valid;
+    input wire ring_ctx;
+    input wire ring_sof;
+    input wire ring_sol;
+    input wire ring_eol;
+    input wire ring_eof;
+    input wire ring_flag;
+    input wire ring_odd;
+    input wire [ROWS-1:0] ram_wr_req;
+    input wire [ROWS-1:0] ram_rd_req;
+    input wire [CNT_W-1:0] rows_alloc;
+    input wire [CNT_W-1:0] rows_done;
+    input wire [CNT_W-1:0] rows_released;
+    input wire wr_valid_s1;
+    input wire wr_row_open;
 
-  // src_valid and ring_ready are a valid/ready pair, and ring_ready is always high where the
-  // producer allocates
-  wire  write = src_valid && ring_ready;
-  wire  row_opens = EXT_ALLOC != 0 ? src_alloc : write && at_row_start;
-  wire  row_closes = write && src_eol;
+    localparam [CNT_W-1:0] RING_ROWS = ROWS[CNT_W-1:0];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      at_row_start <= 1'b1;
-      open_rows    <= 0;
-      rows_started <= 0;
-      issue_pipe   <= '0;
-    end else begin
-      if (write) at_row_start <= src_eol;
-      open_rows <= open_rows + int'(row_opens) - int'(row_closes);
-      rows_started <= rows_started + int'(ring_alloc) - int'(ring_valid && ring_sol);
-      issue_pipe <= {issue_pipe[DM_RING_RD_LAT-2:0], ring_issue};
-    end
-  end
+    wire [CNT_W-1:0] held = rows_alloc - rows_released;
+    wire [CNT_W-1:0] complete = rows_done - rows_released;
+    wire [CNT_W-1:0] unwritten = rows_alloc - rows_done;
 
-  // RING OCCUPANCY
-  // Rows held are rows allocated less rows released. Releases are followed from the window:
-  // when the consumer's row r leaves, the frame's rows up to r - HALF are free, and at the end
-  // of a frame all of its rows. The ring may release a row up to one row read earlier than the
-  // window shows it, so one row of slack is allowed above ROWS.
-  int allocated;
-  int released;
-  int frame_base;  // ring rows of the frames already released
-  int window_row;  // consumer row within its frame
+    // RELEASED SLOT
+    // Slot of the oldest row still held, followed from the released count.
+    logic [CNT_W-1:0] rel_slot_q;
+    logic [CNT_W-1:0] released_q;
+    wire  [CNT_W-1:0] released_step = rows_released - released_q;
+    wire  [CNT_W-1:0] rel_slot = CNT_W'((int'(rel_slot_q) + int'(released_step)) % ROWS);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      allocated  <= 0;
-      released   <= 0;
-      frame_base <= 0;
-      window_row <= 0;
-    end else begin
-      allocated <= allocated + int'(row_opens);
-      if (ring_valid && ring_eol) begin
-        if (ring_eof) begin
-          frame_base <= frame_base + window_row + 1;
-          released   <= frame_base + window_row + 1;
-          window_row <= 0;
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rel_slot_q <= '0;
+            released_q <= '0;
         end else begin
-          if (window_row >= HALF) released <= frame_base + window_row - HALF + 1;
-          window_row <= window_row + 1;
+            rel_slot_q <= rel_slot;
+            released_q <= rows_released;
         end
-      end
     end
-  end
 
-  wire [31:0] held = 32'(allocated - released);
+    // ONE ACCESS PER RAM AND CLOCK, COMPLETE ROWS ONLY
+    genvar k;
+    generate
+        for (k = 0; k < ROWS; k = k + 1) begin : g_slot
+            wire [CNT_W-1:0] age = CNT_W'((k - int'(rel_slot) + ROWS) % ROWS);
+            wire             slot_complete = (age < complete);
 
-  a_occupancy : assert property (@(posedge clk) disable iff (!rst_n)
-      allocated >= released && allocated - released <= ROWS + 1)
-  else $error("%0d rows held in a ring of %0d (%0d allocated, %0d released)", allocated - released,
-              ROWS, allocated, released);
+            a_one_access :
+            assert property (@(posedge clk) disable iff (!rst_n) !(ram_wr_req[k] && ram_rd_req[k]))
+            else $error("row RAM %0d written and read in one clock", k);
 
-  a_open_rows : assert property (@(posedge clk) disable iff (!rst_n)
-      open_rows >= 0 && open_rows <= ROWS)
-  else $error("%0d rows open in a ring of %0d", open_rows, ROWS);
+            c_one_access :
+            cover property (@(posedge clk) disable iff (!rst_n) ram_rd_req[k] && (ram_wr_req != '0));
 
-  a_write_allocated : assert property (@(posedge clk) disable iff (!rst_n)
-      row_closes |-> open_rows > 0 || row_opens)
-  else $error("row completed that was never allocated");
+            a_read_complete :
+            assert property (@(posedge clk) disable iff (!rst_n) ram_rd_req[k] |-> slot_complete)
+            else $error("read of ring row %0d, which holds no complete row (age %0d, %0d complete)", k, age, complete);
 
-  generate
-    if (EXT_ALLOC != 0) begin : g_external
-      a_alloc_free : assert property (@(posedge clk) disable iff (!rst_n) src_alloc |-> ring_free)
-      else $error("row allocated while the ring is full");
+            c_read_complete :
+            cover property (@(posedge clk) disable iff (!rst_n) ram_rd_req[k] && (age + 1'b1 == complete));
+        end
+    endgenerate
 
-      a_full : assert property (@(posedge clk) disable iff (!rst_n) open_rows == ROWS |-> !ring_free)
-      else $error("ring_free high with all %0d rows open", ROWS);
+    // ROW COUNTS
+    a_held :
+    assert property (@(posedge clk) disable iff (!rst_n) (held <= RING_ROWS) && (complete <= held))
+    else $error("ring holds %0d rows, %0d complete", held, complete);
 
-      a_ready_high : assert property (@(posedge clk) disable iff (!rst_n) ring_ready)
-      else $error("ring_ready low on a ring its producer allocates");
+    c_held :
+    cover property (@(posedge clk) disable iff (!rst_n) held == RING_ROWS);
 
-      c_full : cover property (@(posedge clk) rst_n && !ring_free);
-    end else begin : g_internal
-      a_ready_row_start : assert property (@(posedge clk) disable iff (!rst_n)
-          !at_row_start |-> ring_ready)
-      else $error("ring_ready low inside a row");
+    a_free_level :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_free == (held < RING_ROWS))
+    else $error("ring_free %0b with %0d rows held", ring_free, held);
 
-      a_src_held : assert property (@(posedge clk) disable iff (!rst_n)
-          src_valid && !ring_ready |=> src_valid)
-      else $error("producer dropped a beat that the ring had not taken");
+    c_free_level :
+    cover property (@(posedge clk) disable iff (!rst_n) !ring_free ##1 ring_free);
 
-      a_full : assert property (@(posedge clk) disable iff (!rst_n)
-          open_rows == ROWS && at_row_start |-> !ring_ready)
-      else $error("ring_ready high with all %0d rows open", ROWS);
+    // ALLOCATION
+    a_write_allocated :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid_s1 |-> (unwritten != 0) && (unwritten <= RING_ROWS))
+    else $error("write into a row that is not allocated (%0d allocated rows not complete)", unwritten);
 
-      c_held_off : cover property (@(posedge clk) rst_n && at_row_start && !ring_ready);
-    end
-  endgenerate
+    c_write_allocated :
+    cover property (@(posedge clk) disable iff (!rst_n) wr_valid_s1 && (held == RING_ROWS));
 
-  // CONSUMER
-  a_alloc_dst_free : assert property (@(posedge clk) disable iff (!rst_n) ring_alloc |-> dst_free)
-  else $error("row read started while the next ring has no free row");
+    generate
+        if (EXT_ALLOC != 0) begin : g_ext_alloc
+            a_alloc_free :
+            assert property (@(posedge clk) disable iff (!rst_n) src_alloc |-> ring_free)
+            else $error("src_alloc while no row is free");
 
-  a_issue_ready : assert property (@(posedge clk) disable iff (!rst_n) ring_issue |-> dst_ready)
-  else $error("beat read while dst_ready is low");
+            c_alloc_free :
+            cover property (@(posedge clk) disable iff (!rst_n) src_alloc && (held + 1'b1 == RING_ROWS));
 
-  a_read_latency : assert property (@(posedge clk) disable iff (!rst_n)
-      ring_valid == issue_pipe[DM_RING_RD_LAT-1])
-  else $error("ring_valid %b, issued %0d clocks before %b", ring_valid, DM_RING_RD_LAT,
-              issue_pipe[DM_RING_RD_LAT-1]);
+            a_never_refused :
+            assert property (@(posedge clk) disable iff (!rst_n) ring_ready)
+            else $error("ring_ready low with external allocation");
 
-  a_rows_started : assert property (@(posedge clk) disable iff (!rst_n)
-      rows_started >= 0 && rows_started <= 1)
-  else $error("%0d row reads started ahead of their first beat", rows_started);
+            c_never_refused :
+            cover property (@(posedge clk) disable iff (!rst_n) src_valid && !ring_free);
+        end else begin : g_own_alloc
+            a_ready_in_row :
+            assert property (@(posedge clk) disable iff (!rst_n) wr_row_open |-> ring_ready)
+            else $error("ring_ready low inside a row");
 
-  a_window_framing : assert property (@(posedge clk) disable iff (!rst_n)
-      ring_valid |-> (!ring_sof || ring_sol) && (!ring_eof || ring_eol))
-  else $error("frame start or end away from a row start or end: sof %b sol %b eol %b eof %b",
-              ring_sof, ring_sol, ring_eol, ring_eof);
+            c_ready_in_row :
+            cover property (@(posedge clk) disable iff (!rst_n) src_valid && !ring_ready);
+        end
+    endgenerate
 
-  // COVERS
-  c_ring_full : cover property (@(posedge clk) rst_n && held == ROWS);
-  c_frames_back_to_back : cover property (@(posedge clk)
-      rst_n && ring_valid && ring_eof && allocated - released > HALF + 1);
-  c_consumer_waits : cover property (@(posedge clk) rst_n && !dst_ready);
-  c_frame_end : cover property (@(posedge clk) rst_n && ring_valid && ring_eof);
+    // READ HANDSHAKES
+    a_alloc_dst_free :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_alloc |-> dst_free)
+    else $error("row started while the next ring has no free row");
+
+    c_alloc_dst_free :
+    cover property (@(posedge clk) disable iff (!rst_n) $past(!dst_free) && ring_alloc);
+
+    a_issue_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_issue |-> dst_ready)
+    else $error("beat issued while dst_ready is low");
+
+    c_issue_ready :
+    cover property (@(posedge clk) disable iff (!rst_n) ring_issue ##1 !dst_ready ##1 ring_issue);
+
+    // READ LATENCY
+    a_valid_after_issue :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_issue |-> ##DM_RING_RD_LAT ring_valid)
+    else $error("ring_valid missing %0d clocks after ring_issue", DM_RING_RD_LAT);
+
+    a_valid_from_issue :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_valid |-> $past(ring_issue, DM_RING_RD_LAT))
+    else $error("ring_valid without ring_issue %0d clocks before", DM_RING_RD_LAT);
+
+    c_valid_after_issue :
+    cover property (@(posedge clk) disable iff (!rst_n) ring_issue ##1 !ring_issue ##1 ring_issue);
+
+    // FRAMING
+    a_framing_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !ring_valid |-> !(ring_sof || ring_sol || ring_eol || ring_eof || ring_ctx || ring_flag || ring_odd))
+    else $error("framing output high while ring_valid is low");
+
+    c_framing_quiet :
+    cover property (@(posedge clk) disable iff (!rst_n) ring_valid && ring_eof ##1 ring_valid && ring_sof);
+
+    /* verilator lint_on SYNCASYNCNET */
 
 endmodule

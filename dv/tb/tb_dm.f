@@ -2,9 +2,15 @@
 +incdir+dv/tb
 dv/tb/tb_dm_top.sv
 dv/checkers/stn_dm_top_chk.sv
-dv/checkers/stn_dm_out_chk.sv
-dv/checkers/stn_dm_ring_chk.sv
+dv/checkers/stn_dm_out_port_chk.sv
+dv/checkers/stn_dm_ring_port_chk.sv
 dv/checkers/stn_dm_ram_chk.sv
-dv/checkers/stn_dm_regs_chk.sv
 dv/checkers/stn_dm_bind.sv
+dv/checkers/stn_dm_regs_chk.sv
 dv/checkers/stn_dm_regs_bind.sv
+dv/checkers/stn_dm_ring_chk.sv
+dv/checkers/stn_dm_ring_bind.sv
+dv/checkers/stn_dm_out_chk.sv
+dv/checkers/stn_dm_out_bind.sv
+dv/checkers/stn_dm_color_chk.sv
+dv/checkers/stn_dm_color_bind.sv
