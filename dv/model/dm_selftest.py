@@ -6,6 +6,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import stn_dm_float  # noqa: E402
 import stn_dm_model as dm  # noqa: E402
 import stn_model as m  # noqa: E402
 
@@ -419,6 +420,39 @@ def random_frames():
                   [res.green_h, res.green_v], [h_count, v_count])
 
 
+# FLOAT MODEL
+
+def float_cases():
+    # a flat color comes back exactly in every phase, with the filter on
+    for phase in range(4):
+        red, blue = dm.site_masks(8, 16, phase)
+        raw = np.full((8, 16), 2000, dtype=np.int64)
+        raw[red] = 2600
+        raw[blue] = 1100
+        cfg = config(16, 8, phase=phase, chroma=1, csw=[255] * 6, cnoise=[800] * 17,
+                     crange=[255] * 16)
+        res = dm.demosaic(raw, cfg)
+        rgb = stn_dm_float.demosaic(raw, cfg, res.green_decision, res.diagonal)
+        check("float flat color phase %d" % phase,
+              [np.ptp(rgb[:, :, c]) for c in range(3)] + [rgb[0, 0, c] for c in range(3)],
+              [0.0, 0.0, 0.0, 2600.0, 2000.0, 1100.0])
+    # the hand case of the green stage: eH = 1200 and eV = -500 give 300 and the mean 87.5
+    raw = np.full((8, 16), 7, dtype=np.int64)
+    raw[4, 2:7] = [100, 200, 300, 400, 500]
+    raw[2:7, 4] = [1000, 50, 300, 900, 2000]
+    decision = np.full((8, 16), -1)
+    decision[4, 4] = dm.HORIZONTAL
+    check("float green horizontal", stn_dm_float.green_plane(raw, 0, decision)[4, 4], 300.0)
+    decision[4, 4] = dm.MEAN
+    check("float green mean", stn_dm_float.green_plane(raw, 0, decision)[4, 4], 87.5)
+    # a red row G site at the left edge: the mean of D(2, 1) and its mirror D(2, 1) again
+    green = np.full((8, 16), 1000.0)
+    raw = np.full((8, 16), 1000, dtype=np.int64)
+    raw[2, 1] = 1333
+    cr, cb = stn_dm_float.red_blue(raw, green, 1, np.full((8, 16), dm.DIAG_MEAN))
+    check("float mirrored row mean", cr[2, 0], 333.0)
+
+
 # REGISTERS AND INGRESS
 
 def register_cases():
@@ -483,6 +517,7 @@ def main():
     chroma_cases()
     chroma_filter_cases()
     random_frames()
+    float_cases()
     register_cases()
     print("dm_selftest: %d passed, %d failed" % (len(CHECKS) - len(FAILURES), len(FAILURES)))
     sys.exit(1 if FAILURES else 0)
