@@ -8,7 +8,9 @@ import numpy as np
 # FORMATS
 PIX_W = 12
 PIX_MAX = 4095
-DIFF_W = 13
+G8_W = 15
+G8_MAX = 8 * PIX_MAX
+DIFF_W = 15
 WIDTH_W = 14
 HEIGHT_W = 13
 GRAD_W = 14
@@ -49,13 +51,13 @@ def mirror(u, size):
     return u
 
 
-def clamp(value):
-    return min(max(value, 0), PIX_MAX)
+def round_eighths(green8):
+    return (green8 + 4) >> 3
 
 
 # GREEN
 def green_row(raw, odd, phase, threshold, counts=None):
-    """raw: 5 rows (y-2..y+2) of W pixels, already mirrored by rows"""
+    """raw: 5 rows (y-2..y+2) of W pixels, already mirrored by rows; returns G8"""
     width = len(raw[0])
     out, horizontal, vertical = [], [], []
     for x in range(width):
@@ -64,7 +66,7 @@ def green_row(raw, odd, phase, threshold, counts=None):
 
         center = pix(0, 0)
         if color(phase, odd, x) == "G":
-            out.append(center)
+            out.append(8 * center)
             horizontal.append(0)
             vertical.append(0)
             continue
@@ -82,36 +84,40 @@ def green_row(raw, odd, phase, threshold, counts=None):
             total = 2 * est_v
         else:
             total = est_h + est_v
-        quotient = (total + 4) >> 3
         if counts is not None:
             counts["green " + ("horizontal" if take_h else "vertical" if take_v else "mean")] += 1
-            if quotient < 0 or quotient > PIX_MAX:
-                counts["green clamped " + ("low" if quotient < 0 else "high")] += 1
-        out.append(clamp(quotient))
+            if total < 0 or total > G8_MAX:
+                counts["green clamped " + ("low" if total < 0 else "high")] += 1
+            if G8_MAX < total < 1 << G8_W:
+                counts["green clamped, 15 bits"] += 1
+        out.append(min(max(total, 0), G8_MAX))
         horizontal.append(int(take_h))
         vertical.append(int(take_v))
     return out, horizontal, vertical
 
 
 # RED AND BLUE
-def rb_row(raw, green, odd, phase, threshold, counts):
-    """raw, green: 3 rows (y-1..y+1) of W pixels; returns (G, Cr, Cb) per pixel"""
+def rb_row(raw, green8, odd, phase, threshold, counts):
+    """raw, green8: 3 rows (y-1..y+1) of W pixels; returns (G, Cr, Cb) per pixel, Cr and Cb in quarters"""
     width = len(raw[0])
     out = []
     for x in range(width):
         def pix(dy, dx):
             return int(raw[1 + dy][mirror(x + dx, width)])
 
+        def grn8(dy, dx):
+            return int(green8[1 + dy][mirror(x + dx, width)])
+
         def grn(dy, dx):
-            return int(green[1 + dy][mirror(x + dx, width)])
+            return round_eighths(grn8(dy, dx))
 
         def diff(dy, dx):
-            return pix(dy, dx) - grn(dy, dx)
+            return 8 * pix(dy, dx) - grn8(dy, dx)
 
         site = color(phase, odd, x)
         if site == "G":
-            along_row = (diff(0, -1) + diff(0, 1) + 1) >> 1
-            along_col = (diff(-1, 0) + diff(1, 0) + 1) >> 1
+            along_row = (diff(0, -1) + diff(0, 1) + 2) >> 2
+            along_col = (diff(-1, 0) + diff(1, 0) + 2) >> 2
             if color(phase, odd, x + 1) == "R":
                 red, blue = along_row, along_col
             else:
@@ -122,18 +128,21 @@ def rb_row(raw, green, odd, phase, threshold, counts):
             sum_1 = diff(-1, -1) + diff(1, 1)
             sum_2 = diff(-1, 1) + diff(1, -1)
             if grad_1 + threshold < grad_2:
-                other = (sum_1 + 1) >> 1
+                other = (sum_1 + 2) >> 2
                 counts["rb diagonal 1"] += 1
             elif grad_2 + threshold < grad_1:
-                other = (sum_2 + 1) >> 1
+                other = (sum_2 + 2) >> 2
                 counts["rb diagonal 2"] += 1
             else:
-                other = (sum_1 + sum_2 + 2) >> 2
+                other = (sum_1 + sum_2 + 4) >> 3
                 counts["rb diagonal mean"] += 1
+            own = (diff(0, 0) + 1) >> 1
             if site == "R":
-                red, blue = diff(0, 0), other
+                red, blue = own, other
             else:
-                red, blue = other, diff(0, 0)
+                red, blue = other, own
+            if grn8(0, 0) % 8 == 4:
+                counts["rb rounding tie"] += 1
         counts["rb site " + site] += 1
         out.append((grn(0, 0), red, blue))
     return out
@@ -239,8 +248,8 @@ def threshold_class(threshold):
 def generate(unit, seed, rows, ppc, counts):
     rng = np.random.default_rng(seed)
     half = 2 if unit == "green" else 1
-    pw = PIX_W if unit == "green" else 2 * PIX_W
-    out_pw = 2 * PIX_W if unit == "green" else PIX_W + 2 * DIFF_W
+    pw = PIX_W if unit == "green" else PIX_W + G8_W
+    out_pw = PIX_W + G8_W if unit == "green" else PIX_W + 2 * DIFF_W
     window_bits = (2 * half + 1) * ppc * pw
     lines = []
     contexts = None
@@ -276,8 +285,9 @@ def generate(unit, seed, rows, ppc, counts):
                 green = [green_row(patch[k:k + 5], (odd + k + 1) % 2, phase, threshold)[0] for k in range(3)]
                 raw = patch[2:5]
             else:
+                # any green in eighths, up to the ceiling of the green unit
                 raw = pixel_rows(rng, 3, width)
-                green = pixel_rows(rng, 3, width)
+                green = np.clip(8 * pixel_rows(rng, 3, width) + rng.integers(-7, 8, (3, width)), 0, G8_MAX)
             green = np.array(green)
             window = raw | (green << PIX_W)
             output = rb_row(raw, green, odd, phase, threshold, counts)
@@ -289,7 +299,8 @@ def generate(unit, seed, rows, ppc, counts):
             if unit == "green":
                 out = pack([r | g << PIX_W for r, g in output[columns]], out_pw)
             else:
-                out = pack([g | (cr & 0x1FFF) << PIX_W | (cb & 0x1FFF) << (PIX_W + DIFF_W)
+                mask = (1 << DIFF_W) - 1
+                out = pack([g | (cr & mask) << PIX_W | (cb & mask) << (PIX_W + DIFF_W)
                             for g, cr, cb in output[columns]], out_pw)
             lines.append("B %s %s %s %s" % (hex_of(win, window_bits), hex_of(out, ppc * out_pw),
                                             hex_of(pack(take_h[columns], 1), ppc),
@@ -302,9 +313,11 @@ def required_bins(unit):
     bins += ["threshold zero", "threshold small", "threshold large", "width 16", "width over 16",
              "context 0", "context 1"]
     if unit == "green":
-        bins += ["green horizontal", "green vertical", "green mean", "green clamped low", "green clamped high"]
+        bins += ["green horizontal", "green vertical", "green mean", "green clamped low", "green clamped high",
+                 "green clamped, 15 bits"]
     else:
-        bins += ["rb site R", "rb site B", "rb site G", "rb diagonal 1", "rb diagonal 2", "rb diagonal mean"]
+        bins += ["rb site R", "rb site B", "rb site G", "rb diagonal 1", "rb diagonal 2", "rb diagonal mean",
+                 "rb rounding tie"]
     return bins
 
 

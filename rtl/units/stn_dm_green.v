@@ -42,10 +42,9 @@ module stn_dm_green #(
     localparam LAP_W = PIX_W + 2;  // signed second difference
     localparam EST_W = PIX_W + 4;  // signed, four times the estimate
     localparam SUM_W = EST_W + 1;  // signed, eight times the estimate
-    localparam ROUND_SHIFT = 3;
-    localparam QUOT_W = SUM_W - ROUND_SHIFT;  // signed
+    localparam EIGHTHS = 3;
 
-    localparam [PIX_W-1:0] PIX_MAX = {PIX_W{1'b1}};
+    localparam [DM_G8_W-1:0] G8_MAX = {{PIX_W{1'b1}}, {EIGHTHS{1'b0}}};
 
     // STAGES (clocks after ring_valid)
     localparam S_IN = 1;
@@ -300,18 +299,21 @@ module stn_dm_green #(
                 chroma_s6 <= chroma_s5;
             end
 
-            // SELECT, ROUND AND CLAMP
+            // SELECT AND CLAMP
+            // Green stays in eighths of a DN. Eight times the largest pixel is the
+            // ceiling, so rounding it later never passes the pixel range.
             wire [SUM_W-1:0] sum = pick_h_s6 ? {est_h_s6, 1'b0} : pick_v_s6 ? {est_v_s6, 1'b0} : mean_s6;
-            wire [QUOT_W-1:0] quot = sum[SUM_W-1:ROUND_SHIFT] + {{(QUOT_W - 1) {1'b0}}, sum[ROUND_SHIFT-1]};
-            wire [PIX_W-1:0] clamped = quot[QUOT_W-1] ? {PIX_W{1'b0}} :
-                (|quot[QUOT_W-2:PIX_W]) ? PIX_MAX : quot[PIX_W-1:0];
+            wire [SUM_W-1:0] sum_max = {{(SUM_W - DM_G8_W) {1'b0}}, G8_MAX};
+            wire over = $signed(sum) > $signed(sum_max);
+            wire [DM_G8_W-1:0] clamped = sum[SUM_W-1] ? {DM_G8_W{1'b0}} : over ? G8_MAX : sum[DM_G8_W-1:0];
+            wire [DM_G8_W-1:0] exact = {center_s6, {EIGHTHS{1'b0}}};
 
             reg [DM_INTERP_PW-1:0] pixel_s7;
             reg stat_h_s7;
             reg stat_v_s7;
 
             always @(posedge clk) begin
-                pixel_s7  <= {chroma_s6 ? clamped : center_s6, center_s6};
+                pixel_s7  <= {chroma_s6 ? clamped : exact, center_s6};
                 stat_h_s7 <= chroma_s6 & pick_h_s6;
                 stat_v_s7 <= chroma_s6 & pick_v_s6;
             end

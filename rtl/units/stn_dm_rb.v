@@ -37,9 +37,11 @@ module stn_dm_rb #(
     localparam BOT = 2;
 
     // WIDTHS
-    localparam DIFF_W = DM_DIFF_W;  // signed I - G and I - I
+    localparam EIGHTHS = 3;
+    localparam RAW_DIFF_W = PIX_W + 1;  // signed I - I
     localparam LAP_W = PIX_W + 2;  // signed 2 G - G - G
-    localparam PAIR_W = DIFF_W + 1;  // signed sum of two differences
+    localparam D8_W = DM_DIFF_W + 1;  // signed 8 I - G8
+    localparam PAIR_W = D8_W + 1;  // signed sum of two differences
     localparam QUAD_W = PAIR_W + 1;  // signed sum of four
 
     // STAGES (clocks after ring_valid)
@@ -180,17 +182,24 @@ module stn_dm_rb #(
         ext_s3 <= ext_win;
     end
 
-    // COLOR DIFFERENCES
-    // D = I - G at every window position. Only the R and B positions are read.
-    reg [EXT_N*DIFF_W-1:0] diff_s4;
+    // COLOR DIFFERENCES AND ROUNDED GREEN
+    // D8 = 8 I - G8 at every window position. Only the R and B positions are
+    // read. The rounded green feeds the diagonal gradients and the output.
+    reg  [ EXT_N*D8_W-1:0] diff_s4;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [EXT_N*PIX_W-1:0] green_win;  // the middle row's outer columns go unread
+    /* verilator lint_on UNUSEDSIGNAL */
 
     generate
         for (col = 0; col < EXT_N; col = col + 1) begin : g_diff
-            wire [PIX_W-1:0] raw = ext_s3[col*DM_INTERP_PW+DM_RAW_LSB+:PIX_W];
-            wire [PIX_W-1:0] green = ext_s3[col*DM_INTERP_PW+DM_IG_LSB+:PIX_W];
+            wire [  PIX_W-1:0] raw = ext_s3[col*DM_INTERP_PW+DM_RAW_LSB+:PIX_W];
+            wire [DM_G8_W-1:0] green8 = ext_s3[col*DM_INTERP_PW+DM_IG_LSB+:DM_G8_W];
+
+            // G8 never exceeds 8 * 4095, so the rounding cannot carry out.
+            assign green_win[col*PIX_W+:PIX_W] = green8[DM_G8_W-1:EIGHTHS] + {{(PIX_W - 1) {1'b0}}, green8[EIGHTHS-1]};
 
             always @(posedge clk) begin
-                diff_s4[col*DIFF_W+:DIFF_W] <= {1'b0, raw} - {1'b0, green};
+                diff_s4[col*D8_W+:D8_W] <= {1'b0, raw, {EIGHTHS{1'b0}}} - {1'b0, green8};
             end
         end
     endgenerate
@@ -227,14 +236,14 @@ module stn_dm_rb #(
             wire [PIX_W-1:0] raw_ne = ext_s3[NE*DM_INTERP_PW+DM_RAW_LSB+:PIX_W];
             wire [PIX_W-1:0] raw_sw = ext_s3[SW*DM_INTERP_PW+DM_RAW_LSB+:PIX_W];
             wire [PIX_W-1:0] raw_se = ext_s3[SE*DM_INTERP_PW+DM_RAW_LSB+:PIX_W];
-            wire [PIX_W-1:0] green_nw = ext_s3[NW*DM_INTERP_PW+DM_IG_LSB+:PIX_W];
-            wire [PIX_W-1:0] green_ne = ext_s3[NE*DM_INTERP_PW+DM_IG_LSB+:PIX_W];
-            wire [PIX_W-1:0] green_sw = ext_s3[SW*DM_INTERP_PW+DM_IG_LSB+:PIX_W];
-            wire [PIX_W-1:0] green_se = ext_s3[SE*DM_INTERP_PW+DM_IG_LSB+:PIX_W];
-            wire [PIX_W-1:0] green_o = ext_s3[O*DM_INTERP_PW+DM_IG_LSB+:PIX_W];
+            wire [PIX_W-1:0] green_nw = green_win[NW*PIX_W+:PIX_W];
+            wire [PIX_W-1:0] green_ne = green_win[NE*PIX_W+:PIX_W];
+            wire [PIX_W-1:0] green_sw = green_win[SW*PIX_W+:PIX_W];
+            wire [PIX_W-1:0] green_se = green_win[SE*PIX_W+:PIX_W];
+            wire [PIX_W-1:0] green_o = green_win[O*PIX_W+:PIX_W];
 
-            reg [DIFF_W-1:0] raw_d1_s4;
-            reg [DIFF_W-1:0] raw_d2_s4;
+            reg [RAW_DIFF_W-1:0] raw_d1_s4;
+            reg [RAW_DIFF_W-1:0] raw_d2_s4;
             reg [LAP_W-1:0] lap_d1_s4;
             reg [LAP_W-1:0] lap_d2_s4;
             reg [PIX_W-1:0] green_s4;
@@ -252,22 +261,22 @@ module stn_dm_rb #(
             end
 
             // GRADIENTS AND SUMS
-            wire [DIFF_W-1:0] diff_nw = diff_s4[NW*DIFF_W+:DIFF_W];
-            wire [DIFF_W-1:0] diff_ne = diff_s4[NE*DIFF_W+:DIFF_W];
-            wire [DIFF_W-1:0] diff_sw = diff_s4[SW*DIFF_W+:DIFF_W];
-            wire [DIFF_W-1:0] diff_se = diff_s4[SE*DIFF_W+:DIFF_W];
-            wire [DIFF_W-1:0] diff_n = diff_s4[N*DIFF_W+:DIFF_W];
-            wire [DIFF_W-1:0] diff_s = diff_s4[S*DIFF_W+:DIFF_W];
-            wire [DIFF_W-1:0] diff_w = diff_s4[W*DIFF_W+:DIFF_W];
-            wire [DIFF_W-1:0] diff_e = diff_s4[E*DIFF_W+:DIFF_W];
-            wire [DIFF_W-1:0] diff_o = diff_s4[O*DIFF_W+:DIFF_W];
+            wire [D8_W-1:0] diff_nw = diff_s4[NW*D8_W+:D8_W];
+            wire [D8_W-1:0] diff_ne = diff_s4[NE*D8_W+:D8_W];
+            wire [D8_W-1:0] diff_sw = diff_s4[SW*D8_W+:D8_W];
+            wire [D8_W-1:0] diff_se = diff_s4[SE*D8_W+:D8_W];
+            wire [D8_W-1:0] diff_n = diff_s4[N*D8_W+:D8_W];
+            wire [D8_W-1:0] diff_s = diff_s4[S*D8_W+:D8_W];
+            wire [D8_W-1:0] diff_w = diff_s4[W*D8_W+:D8_W];
+            wire [D8_W-1:0] diff_e = diff_s4[E*D8_W+:D8_W];
+            wire [D8_W-1:0] diff_o = diff_s4[O*D8_W+:D8_W];
 
-            wire [DIFF_W-1:0] raw_d1_neg = -raw_d1_s4;
-            wire [DIFF_W-1:0] raw_d2_neg = -raw_d2_s4;
+            wire [RAW_DIFF_W-1:0] raw_d1_neg = -raw_d1_s4;
+            wire [RAW_DIFF_W-1:0] raw_d2_neg = -raw_d2_s4;
             wire [LAP_W-1:0] lap_d1_neg = -lap_d1_s4;
             wire [LAP_W-1:0] lap_d2_neg = -lap_d2_s4;
-            wire [DIFF_W-1:0] raw_d1_mag = raw_d1_s4[DIFF_W-1] ? raw_d1_neg : raw_d1_s4;
-            wire [DIFF_W-1:0] raw_d2_mag = raw_d2_s4[DIFF_W-1] ? raw_d2_neg : raw_d2_s4;
+            wire [RAW_DIFF_W-1:0] raw_d1_mag = raw_d1_s4[RAW_DIFF_W-1] ? raw_d1_neg : raw_d1_s4;
+            wire [RAW_DIFF_W-1:0] raw_d2_mag = raw_d2_s4[RAW_DIFF_W-1] ? raw_d2_neg : raw_d2_s4;
             wire [LAP_W-1:0] lap_d1_mag = lap_d1_s4[LAP_W-1] ? lap_d1_neg : lap_d1_s4;
             wire [LAP_W-1:0] lap_d2_mag = lap_d2_s4[LAP_W-1] ? lap_d2_neg : lap_d2_s4;
 
@@ -275,9 +284,11 @@ module stn_dm_rb #(
             reg [DM_GRAD_W-1:0] grad_d2_s5;
             reg [PAIR_W-1:0] sum_d1_s5;
             reg [PAIR_W-1:0] sum_d2_s5;
+            /* verilator lint_off UNUSEDSIGNAL */
             reg [PAIR_W-1:0] sum_h_s5;
             reg [PAIR_W-1:0] sum_v_s5;
-            reg [DIFF_W-1:0] own_s5;
+            /* verilator lint_on UNUSEDSIGNAL */
+            reg [DM_DIFF_W-1:0] own_s5;
             reg [PIX_W-1:0] green_s5;
             reg chroma_s5;
             reg red_row_s5;
@@ -286,11 +297,11 @@ module stn_dm_rb #(
             always @(posedge clk) begin
                 grad_d1_s5 <= {1'b0, raw_d1_mag} + lap_d1_mag;
                 grad_d2_s5 <= {1'b0, raw_d2_mag} + lap_d2_mag;
-                sum_d1_s5  <= {diff_nw[DIFF_W-1], diff_nw} + {diff_se[DIFF_W-1], diff_se};
-                sum_d2_s5  <= {diff_ne[DIFF_W-1], diff_ne} + {diff_sw[DIFF_W-1], diff_sw};
-                sum_h_s5   <= {diff_w[DIFF_W-1], diff_w} + {diff_e[DIFF_W-1], diff_e};
-                sum_v_s5   <= {diff_n[DIFF_W-1], diff_n} + {diff_s[DIFF_W-1], diff_s};
-                own_s5     <= diff_o;
+                sum_d1_s5  <= {diff_nw[D8_W-1], diff_nw} + {diff_se[D8_W-1], diff_se};
+                sum_d2_s5  <= {diff_ne[D8_W-1], diff_ne} + {diff_sw[D8_W-1], diff_sw};
+                sum_h_s5   <= {diff_w[D8_W-1], diff_w} + {diff_e[D8_W-1], diff_e};
+                sum_v_s5   <= {diff_n[D8_W-1], diff_n} + {diff_s[D8_W-1], diff_s};
+                own_s5     <= diff_o[D8_W-1:1] + {{(DM_DIFF_W - 1) {1'b0}}, diff_o[0]};
                 green_s5   <= green_s4;
                 chroma_s5  <= chroma_s4;
                 red_row_s5 <= red_row_s4;
@@ -300,24 +311,25 @@ module stn_dm_rb #(
             // DIRECTION AND MEANS
             wire [DM_GRAD_W:0] bar_d1 = {1'b0, grad_d1_s5} + {1'b0, thr_s5};
             wire [DM_GRAD_W:0] bar_d2 = {1'b0, grad_d2_s5} + {1'b0, thr_s5};
-            // (s + 1) >> 1 is s >> 1 plus the dropped bit, and likewise for the quarter.
-            wire [DIFF_W-1:0] half_d1 = sum_d1_s5[PAIR_W-1:1] + {{(DIFF_W - 1) {1'b0}}, sum_d1_s5[0]};
-            wire [DIFF_W-1:0] half_d2 = sum_d2_s5[PAIR_W-1:1] + {{(DIFF_W - 1) {1'b0}}, sum_d2_s5[0]};
-            wire [DIFF_W-1:0] half_h = sum_h_s5[PAIR_W-1:1] + {{(DIFF_W - 1) {1'b0}}, sum_h_s5[0]};
-            wire [DIFF_W-1:0] half_v = sum_v_s5[PAIR_W-1:1] + {{(DIFF_W - 1) {1'b0}}, sum_v_s5[0]};
+            // Eighths to quarters of a DN: (s + 2) >> 2 is s >> 2 plus the last
+            // dropped bit, and likewise (s + 4) >> 3 for the sum of four.
             /* verilator lint_off UNUSEDSIGNAL */
             wire [QUAD_W-1:0] sum_d = {sum_d1_s5[PAIR_W-1], sum_d1_s5} + {sum_d2_s5[PAIR_W-1], sum_d2_s5};
             /* verilator lint_on UNUSEDSIGNAL */
-            wire [DIFF_W-1:0] quarter = sum_d[QUAD_W-1:2] + {{(DIFF_W - 1) {1'b0}}, sum_d[1]};
+            wire [DM_DIFF_W-1:0] half_d1 = sum_d1_s5[PAIR_W-1:2] + {{(DM_DIFF_W - 1) {1'b0}}, sum_d1_s5[1]};
+            wire [DM_DIFF_W-1:0] half_d2 = sum_d2_s5[PAIR_W-1:2] + {{(DM_DIFF_W - 1) {1'b0}}, sum_d2_s5[1]};
+            wire [DM_DIFF_W-1:0] half_h = sum_h_s5[PAIR_W-1:2] + {{(DM_DIFF_W - 1) {1'b0}}, sum_h_s5[1]};
+            wire [DM_DIFF_W-1:0] half_v = sum_v_s5[PAIR_W-1:2] + {{(DM_DIFF_W - 1) {1'b0}}, sum_v_s5[1]};
+            wire [DM_DIFF_W-1:0] quarter = sum_d[QUAD_W-1:3] + {{(DM_DIFF_W - 1) {1'b0}}, sum_d[2]};
 
             reg pick_d1_s6;
             reg pick_d2_s6;
-            reg [DIFF_W-1:0] mean_d1_s6;
-            reg [DIFF_W-1:0] mean_d2_s6;
-            reg [DIFF_W-1:0] mean_d_s6;
-            reg [DIFF_W-1:0] mean_h_s6;
-            reg [DIFF_W-1:0] mean_v_s6;
-            reg [DIFF_W-1:0] own_s6;
+            reg [DM_DIFF_W-1:0] mean_d1_s6;
+            reg [DM_DIFF_W-1:0] mean_d2_s6;
+            reg [DM_DIFF_W-1:0] mean_d_s6;
+            reg [DM_DIFF_W-1:0] mean_h_s6;
+            reg [DM_DIFF_W-1:0] mean_v_s6;
+            reg [DM_DIFF_W-1:0] own_s6;
             reg [PIX_W-1:0] green_s6;
             reg chroma_s6;
             reg red_row_s6;
@@ -337,13 +349,13 @@ module stn_dm_rb #(
             end
 
             // SELECT
-            // At an R or B site the own difference is exact and the other comes
-            // from the diagonals. At a G site the row neighbours give the color of
-            // the row and the column neighbours the other.
-            wire [DIFF_W-1:0] diagonal = pick_d1_s6 ? mean_d1_s6 : pick_d2_s6 ? mean_d2_s6 : mean_d_s6;
-            wire [DIFF_W-1:0] red_diff = chroma_s6 ? (red_row_s6 ? own_s6 : diagonal) :
+            // At an R or B site the own difference comes from the site itself and
+            // the other from the diagonals. At a G site the row neighbours give the
+            // color of the row and the column neighbours the other.
+            wire [DM_DIFF_W-1:0] diagonal = pick_d1_s6 ? mean_d1_s6 : pick_d2_s6 ? mean_d2_s6 : mean_d_s6;
+            wire [DM_DIFF_W-1:0] red_diff = chroma_s6 ? (red_row_s6 ? own_s6 : diagonal) :
                 (red_row_s6 ? mean_h_s6 : mean_v_s6);
-            wire [DIFF_W-1:0] blue_diff = chroma_s6 ? (red_row_s6 ? diagonal : own_s6) :
+            wire [DM_DIFF_W-1:0] blue_diff = chroma_s6 ? (red_row_s6 ? diagonal : own_s6) :
                 (red_row_s6 ? mean_v_s6 : mean_h_s6);
 
             reg [DM_CHROMA_PW-1:0] pixel_s7;
