@@ -16,7 +16,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import stn_model as m  # noqa: E402
 
 PIX_W = 12
-DIFF_W = 13
+DIFF_W = 15
+DIFF_MAX = 16380                       # color differences in quarters of a DN
 CHROMA_PW = PIX_W + 2 * DIFF_W
 RGB_W = 3 * PIX_W
 HALF = 4
@@ -70,7 +71,7 @@ def chroma_filter(green, cr, cb, cfg):
     cr = cr.astype(np.int64)
     cb = cb.astype(np.int64)
     if not cfg["chroma_en"]:
-        return np.clip(green + cr, 0, 4095), green, np.clip(green + cb, 0, 4095)
+        return np.clip(green + ((cr + 2) >> 2), 0, 4095), green, np.clip(green + ((cb + 2) >> 2), 0, 4095)
 
     sigma = np.maximum(interp(cfg["cnoise"], green, 8), 16)
     e = msb(sigma)
@@ -88,7 +89,7 @@ def chroma_filter(green, cr, cb, cfg):
             tcr = cr[ty, tx]
             tcb = cb[ty, tx]
             d = np.abs(tcr - cr) + np.abs(tcb - cb)
-            v = (d * r + np.left_shift(1, e + 2)) >> (e + 3)
+            v = (d * r + np.left_shift(1, e + 4)) >> (e + 5)
             wr = np.where(v >= 4096, 0, interp(crange, np.minimum(v, 4095), 4))
             w = cfg["csw"][weight_class(dy, dx)] * wr
             if dy == 0 and dx == 0:
@@ -100,7 +101,7 @@ def chroma_filter(green, cr, cb, cfg):
     ew = msb(sw)
 
     def normalize(total):
-        mag = (np.abs(total) * q + np.left_shift(1, ew + 16)) >> (ew + 17)
+        mag = (np.abs(total) * q + np.left_shift(1, ew + 18)) >> (ew + 19)
         return np.sign(total) * np.minimum(4095, mag)
 
     red = np.clip(green + normalize(sr), 0, 4095)
@@ -157,22 +158,23 @@ def random_cfg(rng, width, height):
 
 def random_planes(rng, height, width):
     shape = (height, width)
+    top = DIFF_MAX
     kind = int(rng.integers(6))
     if kind == 0:
         green = rng.integers(0, 4096, shape)
-        cr = rng.integers(-4095, 4096, shape)
-        cb = rng.integers(-4095, 4096, shape)
+        cr = rng.integers(-top, top + 1, shape)
+        cb = rng.integers(-top, top + 1, shape)
     elif kind == 1:
         green = np.clip(rng.integers(0, 4096) + np.round(rng.standard_normal(shape) * rng.uniform(1, 200)), 0, 4095)
-        level = rng.integers(-3000, 3001, 2)
-        spread = rng.uniform(1, 150)
-        cr = np.clip(level[0] + np.round(rng.standard_normal(shape) * spread), -4095, 4095)
-        cb = np.clip(level[1] + np.round(rng.standard_normal(shape) * spread), -4095, 4095)
+        level = rng.integers(-12000, 12001, 2)
+        spread = rng.uniform(2, 600)
+        cr = np.clip(level[0] + np.round(rng.standard_normal(shape) * spread), -top, top)
+        cb = np.clip(level[1] + np.round(rng.standard_normal(shape) * spread), -top, top)
     elif kind == 2:
         # a chroma edge across the frame
         green = np.full(shape, int(rng.integers(0, 4096)))
-        low = rng.integers(-4095, 4096, 2)
-        high = rng.integers(-4095, 4096, 2)
+        low = rng.integers(-top, top + 1, 2)
+        high = rng.integers(-top, top + 1, 2)
         cr = np.full(shape, low[0])
         cb = np.full(shape, low[1])
         if rng.random() < 0.5:
@@ -183,37 +185,44 @@ def random_planes(rng, height, width):
             cut = int(rng.integers(1, height))
             cr[cut:, :] = high[0]
             cb[cut:, :] = high[1]
-        cr = np.clip(cr + rng.integers(-3, 4, shape), -4095, 4095)
-        cb = np.clip(cb + rng.integers(-3, 4, shape), -4095, 4095)
+        cr = np.clip(cr + rng.integers(-12, 13, shape), -top, top)
+        cb = np.clip(cb + rng.integers(-12, 13, shape), -top, top)
     elif kind == 3:
-        # extremes, saturating R and B both ways
+        # extremes, saturating R and B both ways, and halves of a DN
         green = rng.choice([0, 4095, 2048], shape)
-        cr = rng.choice([-4096, -4095, 0, 4095], shape)
-        cb = rng.choice([-4096, -4095, 0, 4095], shape)
+        cr = rng.choice([-16384, -top, -2, 0, 2, 6, top], shape)
+        cb = rng.choice([-16384, -top, -2, 0, 2, 6, top], shape)
     elif kind == 4:
         # flat field with outliers
         green = np.full(shape, int(rng.integers(0, 4096)))
-        cr = np.full(shape, int(rng.integers(-200, 201)))
-        cb = np.full(shape, int(rng.integers(-200, 201)))
+        cr = np.full(shape, int(rng.integers(-800, 801)))
+        cb = np.full(shape, int(rng.integers(-800, 801)))
         spots = rng.random(shape) < 0.1
-        cr = np.where(spots, rng.integers(-4095, 4096, shape), cr)
-        cb = np.where(spots, rng.integers(-4095, 4096, shape), cb)
+        cr = np.where(spots, rng.integers(-top, top + 1, shape), cr)
+        cb = np.where(spots, rng.integers(-top, top + 1, shape), cb)
     else:
         green = rng.integers(0, 4096, shape)
-        cr = np.where(rng.random(shape) < 0.5, -4095, 4095)
-        cb = np.where(rng.random(shape) < 0.5, -4095, 4095)
+        cr = np.where(rng.random(shape) < 0.5, -top, top)
+        cb = np.where(rng.random(shape) < 0.5, -top, top)
     return green.astype(np.int64), cr.astype(np.int64), cb.astype(np.int64)
 
 
 def entry(green, cr, cb):
-    return int(green) | ((int(cr) & 0x1FFF) << PIX_W) | ((int(cb) & 0x1FFF) << (PIX_W + DIFF_W))
+    mask = (1 << DIFF_W) - 1
+    return int(green) | ((int(cr) & mask) << PIX_W) | ((int(cb) & mask) << (PIX_W + DIFF_W))
 
 
-def frame_lines(rng, index, ppc):
+def frame_lines(rng, index, ppc, fixed_width=0):
     width = 4 * int(rng.integers(4, 11))
     height = 2 * int(rng.integers(4, 7))
-    if ppc == 2 and rng.random() < 0.3:
-        width = 16
+    if ppc == 2:
+        pick = rng.random()
+        if pick < 0.3:
+            width = 16
+        elif pick < 0.5:
+            width = 68
+    if fixed_width:
+        width = fixed_width
     cfg = random_cfg(rng, width, height)
     green, cr, cb = random_planes(rng, height, width)
     red, _, blue = chroma_filter(green, cr, cb, cfg)
@@ -249,12 +258,13 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=40)
     parser.add_argument("--ppc", type=int, default=4)
+    parser.add_argument("--width", type=int, default=0, help="width of every frame (default: random)")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     lines = []
     for index in range(args.frames):
-        lines.extend(frame_lines(rng, index, args.ppc))
+        lines.extend(frame_lines(rng, index, args.ppc, args.width))
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
     print("%d frames, %d beats in %s" % (args.frames, sum(1 for line in lines if line[0] == "B"), args.out))

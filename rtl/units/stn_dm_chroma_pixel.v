@@ -32,10 +32,13 @@ module stn_dm_chroma_pixel (
     localparam BOTTOM_SUM_W = PIECE_BOTTOM_W + TREE_LEVELS;
     localparam CHROMA_SUM_W = TOP_SUM_W + WEIGHT_SPLIT;
     localparam SIGMA_SHIFT = 8;
+    localparam OUT_DIFF_W = PIX_W + 1;  // signed difference in whole DN
     localparam OUT_SUM_W = PIX_W + 2;  // G plus a signed difference
+    localparam DIFF_FRACTION = 2;  // quarters of a DN
 
     localparam [PIX_W-1:0] SIGMA_FLOOR = SIGMA_MIN;
     localparam [PIX_W-1:0] PIX_MAX = {PIX_W{1'b1}};
+    localparam [DM_DIFF_W:0] CHROMA_HALF = 1 << (DIFF_FRACTION - 1);
 
     // PORTS
     input wire clk;
@@ -221,7 +224,7 @@ module stn_dm_chroma_pixel (
         .total(cb_bottom_sum_s17)
     );
 
-    // offset sums of w * (C + 4096)
+    // offset sums of w * (C + 16384)
     reg [CHROMA_SUM_W-1:0] cr_sum_s18;
     reg [CHROMA_SUM_W-1:0] cb_sum_s18;
 
@@ -255,8 +258,8 @@ module stn_dm_chroma_pixel (
         .msb(norm_msb_s19)
     );
 
-    wire [DM_DIFF_W-1:0] cr_filtered_s24;
-    wire [DM_DIFF_W-1:0] cb_filtered_s24;
+    wire [OUT_DIFF_W-1:0] cr_filtered_s24;
+    wire [OUT_DIFF_W-1:0] cb_filtered_s24;
 
     stn_dm_chroma_norm #(
         .SUM_W   (CHROMA_SUM_W),
@@ -284,7 +287,7 @@ module stn_dm_chroma_pixel (
 
     // OUTPUT
     wire [PIX_W-1:0] center_g_s24;
-    wire [CHROMA_W-1:0] center_chroma_s24;
+    wire [CHROMA_W-1:0] center_chroma_s23;
     reg enable_s24;
 
     stn_snr_delay #(
@@ -298,21 +301,33 @@ module stn_dm_chroma_pixel (
 
     stn_snr_delay #(
         .WIDTH(CHROMA_W),
-        .DEPTH(13)
+        .DEPTH(12)
     ) u_center_chroma_delay (
         .clk     (clk),
         .data_in (taps_s11[CENTER_TAP*CHROMA_W+:CHROMA_W]),
-        .data_out(center_chroma_s24)
+        .data_out(center_chroma_s23)
     );
 
+    // unfiltered differences rounded to whole DN
+    wire [DM_DIFF_W-1:0] center_cr_s23 = center_chroma_s23[0+:DM_DIFF_W];
+    wire [DM_DIFF_W-1:0] center_cb_s23 = center_chroma_s23[DM_DIFF_W+:DM_DIFF_W];
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [DM_DIFF_W:0] cr_round_s23 = {center_cr_s23[DM_DIFF_W-1], center_cr_s23} + CHROMA_HALF;
+    wire [DM_DIFF_W:0] cb_round_s23 = {center_cb_s23[DM_DIFF_W-1], center_cb_s23} + CHROMA_HALF;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [OUT_DIFF_W-1:0] cr_plain_s24;
+    reg [OUT_DIFF_W-1:0] cb_plain_s24;
+
     always @(posedge clk) begin
-        enable_s24 <= enable_s23;
+        enable_s24   <= enable_s23;
+        cr_plain_s24 <= cr_round_s23[DIFF_FRACTION+:OUT_DIFF_W];
+        cb_plain_s24 <= cb_round_s23[DIFF_FRACTION+:OUT_DIFF_W];
     end
 
-    wire [DM_DIFF_W-1:0] cr_pick_s24 = enable_s24 ? cr_filtered_s24 : center_chroma_s24[0+:DM_DIFF_W];
-    wire [DM_DIFF_W-1:0] cb_pick_s24 = enable_s24 ? cb_filtered_s24 : center_chroma_s24[DM_DIFF_W+:DM_DIFF_W];
-    wire [OUT_SUM_W-1:0] red_s24 = {2'b00, center_g_s24} + {cr_pick_s24[DM_DIFF_W-1], cr_pick_s24};
-    wire [OUT_SUM_W-1:0] blue_s24 = {2'b00, center_g_s24} + {cb_pick_s24[DM_DIFF_W-1], cb_pick_s24};
+    wire [OUT_DIFF_W-1:0] cr_pick_s24 = enable_s24 ? cr_filtered_s24 : cr_plain_s24;
+    wire [OUT_DIFF_W-1:0] cb_pick_s24 = enable_s24 ? cb_filtered_s24 : cb_plain_s24;
+    wire [ OUT_SUM_W-1:0] red_s24 = {2'b00, center_g_s24} + {cr_pick_s24[OUT_DIFF_W-1], cr_pick_s24};
+    wire [ OUT_SUM_W-1:0] blue_s24 = {2'b00, center_g_s24} + {cb_pick_s24[OUT_DIFF_W-1], cb_pick_s24};
 
     function automatic [PIX_W-1:0] clamp_pixel;
         input [OUT_SUM_W-1:0] value;

@@ -23,16 +23,16 @@ module stn_dm_chroma_tap #(
     `include "stn_dm_consts.vh"
 
     // WIDTHS
-    localparam RATIO_OUT_W = DM_CDIST_W + 11;
+    localparam RATIO_OUT_W = DM_CDIST_W + 11 - DM_CDIST_SHIFT;
     localparam INDEX_W = 12;
     localparam RANGE_W = 12;  // range weight WR, up to 16 * 255
     localparam RANGE_SHIFT = 4;
     localparam WEIGHT_W = DM_CSW_WW + RANGE_W;
-    localparam WEIGHT_SPLIT = WEIGHT_W / 2;  // w * (C + 4096) as two 10 x 13 products
+    localparam WEIGHT_SPLIT = WEIGHT_W / 2;  // w * (C + 16384) as two 10 x 15 products
     localparam WEIGHT_TOP_W = WEIGHT_W - WEIGHT_SPLIT;
     localparam PIECE_TOP_W = WEIGHT_TOP_W + DM_DIFF_W;
     localparam PIECE_BOTTOM_W = WEIGHT_SPLIT + DM_DIFF_W;
-    localparam ABS_W = DM_DIFF_W;  // |dCr| is at most 8191
+    localparam ABS_W = DM_DIFF_W;  // |dCr| is at most 32760
 
     localparam [WEIGHT_W-1:0] WEIGHT_ONE = 1;
 
@@ -65,7 +65,7 @@ module stn_dm_chroma_tap #(
     ) - $signed(
         {center_cb_s4[DM_DIFF_W-1], center_cb_s4}
     );
-    // The magnitude of a 14-bit difference of two 13-bit values fits 13 bits.
+    // Both values lie in -16380..16380, so the magnitude of their difference fits 15 bits.
     /* verilator lint_off UNUSEDSIGNAL */
     wire [DM_DIFF_W:0] abs_cr_s4 = diff_cr_s4[DM_DIFF_W] ? -diff_cr_s4 : diff_cr_s4;
     wire [DM_DIFF_W:0] abs_cb_s4 = diff_cb_s4[DM_DIFF_W] ? -diff_cb_s4 : diff_cb_s4;
@@ -84,8 +84,9 @@ module stn_dm_chroma_tap #(
     wire [RATIO_OUT_W-1:0] ratio_s8;
 
     stn_ratio #(
-        .DIFF_W (DM_CDIST_W),
-        .RATIO_W(RATIO_OUT_W)
+        .DIFF_W   (DM_CDIST_W),
+        .PRE_SHIFT(DM_CDIST_SHIFT),
+        .RATIO_W  (RATIO_OUT_W)
     ) u_ratio (
         .clk(clk),
         .d  (dist_s6),
@@ -139,8 +140,8 @@ module stn_dm_chroma_tap #(
     endgenerate
 
     // WEIGHTED DIFFERENCES
-    // The differences enter offset by 4096 (sign bit inverted), so every product and
-    // sum is unsigned. The pixel takes 4096 * SW off the sums.
+    // The differences enter offset by 16384 (sign bit inverted), so every product and
+    // sum is unsigned. The pixel takes 16384 * SW off the sums.
     wire [DM_DIFF_W-1:0] cr_offset_s11 = {~tap_cr_s11[DM_DIFF_W-1], tap_cr_s11[DM_DIFF_W-2:0]};
     wire [DM_DIFF_W-1:0] cb_offset_s11 = {~tap_cb_s11[DM_DIFF_W-1], tap_cb_s11[DM_DIFF_W-2:0]};
     wire [WEIGHT_TOP_W-1:0] weight_top_s11 = weight_s11[WEIGHT_W-1:WEIGHT_SPLIT];
