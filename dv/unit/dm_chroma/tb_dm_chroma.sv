@@ -215,18 +215,32 @@ module tb_dm_chroma #(
     int issue_mode = 0;
     int ready_mode = 0;
     int mode_left = 0;
+    int sink_stall = -1;                     // percent of cycles with tready low, from +sink_stall
+    int edge_hold = 0;                       // cycles left of a pause at a row edge
 
     task automatic pick_modes();
-        issue_mode = pick(0, 0, 3);
-        ready_mode = pick(1, 0, 4);
+        issue_mode = pick(0, 0, 4);
+        ready_mode = pick(1, 0, 5);
         mode_left = pick(0, 20, 400);
     endtask
 
+    // Mode 4 pauses before the second and before the last beat of a row.
     function automatic bit issue_wish();
         case (issue_mode)
             0: return 1'b1;
             1: return pick(0, 0, 99) < 75;
             2: return pick(0, 0, 99) < 30;
+            4: begin
+                if (edge_hold > 0) begin
+                    edge_hold--;
+                    return 1'b0;
+                end
+                if (issue_next > 0 && (b_flags[issue_next][2] || b_flags[issue_next-1][1]) && pick(0, 0, 1) == 0) begin
+                    edge_hold = pick(0, 0, 12);
+                    return 1'b0;
+                end
+                return 1'b1;
+            end
             default: return pick(0, 0, 99) < 95;
         endcase
     endfunction
@@ -237,7 +251,8 @@ module tb_dm_chroma #(
             1: return pick(1, 0, 99) < 80;
             2: return pick(1, 0, 99) < 40;
             3: return pick(1, 0, 99) < 8;
-            default: return pick(1, 0, 99) < 97;
+            4: return pick(1, 0, 99) < 97;
+            default: return (cycle % 97) > 30;  // long stalls that empty the credit
         endcase
     endfunction
 
@@ -250,8 +265,13 @@ module tb_dm_chroma #(
             if (mode_left == 0) pick_modes();
             mode_left--;
         end
-        m_axis_tready = full_rate ? 1'b1 : ready_wish();
-        want = (issue_next < nb) && (full_rate || issue_wish());
+        if (sink_stall >= 0) begin
+            m_axis_tready = pick(1, 0, 99) >= sink_stall;
+            want = issue_next < nb;
+        end else begin
+            m_axis_tready = full_rate ? 1'b1 : ready_wish();
+            want = (issue_next < nb) && (full_rate || issue_wish());
+        end
         if (want && b_flags[issue_next][0]) begin
             int f;
             f = b_frame[issue_next];
@@ -260,11 +280,27 @@ module tb_dm_chroma #(
                 regs_cfg[f_ctx[f]*DM_CFG_W+:DM_CFG_W] = f_cfg[f];
             end
         end
-        if (want && full_rate && !out_credit) credit_misses++;
+        if (want && full_rate && sink_stall < 0 && !out_credit) credit_misses++;
+        if (want && !out_credit) count_pause();
         can = want && out_credit;
         if (can) begin
             ring_issue = 1'b1;
         end
+    endtask
+
+    // CREDIT PAUSES
+    // The ring was held for lack of credit with the next beat at a row's start, after
+    // its first beat, before its last beat, or elsewhere in the row.
+    int pause_start = 0;
+    int pause_second = 0;
+    int pause_last = 0;
+    int pause_middle = 0;
+
+    task automatic count_pause();
+        if (b_flags[issue_next][1]) pause_start++;
+        else if (b_flags[issue_next-1][1]) pause_second++;
+        else if (b_flags[issue_next][2]) pause_last++;
+        else pause_middle++;
     endtask
 
     // SCOREBOARD
@@ -348,6 +384,8 @@ module tb_dm_chroma #(
     task automatic finish_run();
         $display("dm_chroma: %0d beats in %0d frames, issue-to-write latency %0d to %0d clocks, FIFO up to %0d",
                  nb, nf, lat_min, lat_max, fifo_max);
+        $display("dm_chroma: credit pauses at row start %0d, after the first beat %0d, before the last beat %0d, mid-row %0d",
+                 pause_start, pause_second, pause_last, pause_middle);
         $display("%0d passed, %0d failed", n_pass, n_fail);
 `ifdef VERILATOR
         if (n_fail > 0) $error("tb_dm_chroma failed");
@@ -360,6 +398,7 @@ module tb_dm_chroma #(
         string path;
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
         void'($value$plusargs("watchdog=%d", watchdog));
+        void'($value$plusargs("sink_stall=%d", sink_stall));
         for (int s = 0; s < 3; s++) rng[s] = 64'h9E3779B97F4A7C15 * (seed + 1 + 7 * s) ^ 64'hD1B54A32D192ED03;
         if (!$value$plusargs("vectors=%s", path)) path = "vectors";
         path = $sformatf("%s_p%0d.txt", path, DM_PPC);
@@ -382,6 +421,9 @@ module tb_dm_chroma #(
         if (write_idx != nb) fail($sformatf("%0d beats written for %0d issued", write_idx, nb));
         if (credit_misses != 0) fail($sformatf("out_credit low %0d times in the unstalled frames", credit_misses));
         if (lat_min >= DM_OUT_DEPTH - 4) fail($sformatf("latency %0d is not below %0d", lat_min, DM_OUT_DEPTH - 4));
+        if (pause_start == 0 || pause_second == 0 || pause_last == 0 || pause_middle == 0) begin
+            fail("a credit pause pattern was never seen");
+        end
         finish_run();
     end
 
