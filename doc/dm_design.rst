@@ -246,6 +246,15 @@ Both totals are below DM_OUT_DEPTH − 4 (36), so the FIFO never limits an
 unstalled stream, and the ring can issue every clock while ``m_axis_tready``
 is high.
 
+The depth is not a power of two, so the 6-bit read pointer of ``stn_fifo`` can
+name entries 40 to 63, and synthesis warns about a read past the last entry.
+The warning is harmless. Both pointers are reset to zero and wrap from 39 to
+0, so they never hold such a value, and the read multiplexer is only larger
+by the unused codes. We keep 40 because a depth of 64 would add 24 entries of
+P·36 + 5 bits (about 3,600 flops at P = 4, 60% more than the FIFO has now)
+and buy no rate, since 40 already covers the latency with the margin that the
+credit loop needs.
+
 ``m_axis_tdata`` is the FIFO head, and ``m_axis_tuser`` and ``m_axis_tlast``
 are the head's flags gated with ``m_axis_tvalid``. ``out_frame_done`` and
 ``out_row_flag`` are high in the cycle the beat is accepted, with their
