@@ -41,37 +41,45 @@ def green_cases():
     raw[4, 2:7] = [100, 200, 300, 400, 500]
     raw[2:7, 4] = [1000, 50, 300, 900, 2000]
     # lH = 0, gH = 200, eH = 1200; lV = -2400, gV = 3250, eV = -500
-    green, decision = dm.green_plane(raw, 0, 0)
-    check("green horizontal", [green[4, 4], decision[4, 4]], [300, dm.HORIZONTAL])
-    # T = 3050 makes gH + T = gV, which is not below it: the mean (1200 - 500 + 4) >> 3 = 88
-    green, decision = dm.green_plane(raw, 0, 3050)
-    check("green mean at the threshold", [green[4, 4], decision[4, 4]], [88, dm.MEAN])
-    green, decision = dm.green_plane(raw, 0, 3049)
+    green, green8, decision = dm.green_plane(raw, 0, 0)
+    check("green horizontal", [green[4, 4], green8[4, 4], decision[4, 4]],
+          [300, 2400, dm.HORIZONTAL])
+    # T = 3050 makes gH + T = gV, which is not below it: the mean G8 = 1200 - 500 = 700,
+    # 87.5 DN, rounds up to G = (700 + 4) >> 3 = 88
+    green, green8, decision = dm.green_plane(raw, 0, 3050)
+    check("green mean at the threshold", [green[4, 4], green8[4, 4], decision[4, 4]],
+          [88, 700, dm.MEAN])
+    green, green8, decision = dm.green_plane(raw, 0, 3049)
     check("green horizontal below the threshold", [green[4, 4], decision[4, 4]],
           [300, dm.HORIZONTAL])
     # transposed: the vertical estimate
-    green, decision = dm.green_plane(transpose_frame(raw), 0, 0)
-    check("green vertical", [green[4, 4], decision[4, 4]], [300, dm.VERTICAL])
-    # a G site keeps its raw value, and the decision is -1
-    check("green at a G site", [green[4, 7], decision[4, 7]], [7, -1])
+    green, green8, decision = dm.green_plane(transpose_frame(raw), 0, 0)
+    check("green vertical", [green[4, 4], green8[4, 4], decision[4, 4]],
+          [300, 2400, dm.VERTICAL])
+    # a G site keeps its raw value, G8 = 8 I, and the decision is -1
+    check("green at a G site", [green[4, 7], green8[4, 7], decision[4, 7]], [7, 56, -1])
 
     # negative estimate clamps to 0: row 4000 0 [0] 0 4000 gives lH = -8000, gH = 8000,
     # eH = -8000, and a flat column of 0 gives gV = 0, eV = 0: vertical, S = 0, G = 0
     raw = np.zeros((8, 16), dtype=np.int64)
     raw[4, 2] = 4000
     raw[4, 6] = 4000
-    green, decision = dm.green_plane(raw, 0, 0)
-    check("green vertical flat", [green[4, 4], decision[4, 4]], [0, dm.VERTICAL])
-    # with T = 9000 the mean (-8000 + 0 + 4) >> 3 = -1000 clamps to 0
-    green, decision = dm.green_plane(raw, 0, 9000)
-    check("green clamp low", [green[4, 4], decision[4, 4]], [0, dm.MEAN])
+    green, green8, decision = dm.green_plane(raw, 0, 0)
+    check("green vertical flat", [green[4, 4], green8[4, 4], decision[4, 4]],
+          [0, 0, dm.VERTICAL])
+    # with T = 9000 the mean S = -8000 + 0 clamps to G8 = 0
+    green, green8, decision = dm.green_plane(raw, 0, 9000)
+    check("green clamp low", [green[4, 4], green8[4, 4], decision[4, 4]], [0, 0, dm.MEAN])
     # 4095 all round and 0 at two sides: horizontal estimate of 2 (4095 + 4095) + 8190 - 0 - 0
     raw = np.full((8, 16), 4095, dtype=np.int64)
     raw[4, 2] = 0
     raw[4, 6] = 0
-    green, decision = dm.green_plane(raw, 0, 10000)
-    # eH = 16380 + 8190 = 24570, eV = 16380: mean (40950 + 4) >> 3 = 5119, clamped to 4095
-    check("green clamp high", [green[4, 4], decision[4, 4]], [4095, dm.MEAN])
+    green, green8, decision = dm.green_plane(raw, 0, 10000)
+    # eH = 16380 + 8190 = 24570, eV = 16380: S = 40950 clamps to G8 = 32760, G = 4095
+    check("green clamp high", [green[4, 4], green8[4, 4], decision[4, 4]],
+          [4095, 32760, dm.MEAN])
+    # G rounds halves up: 3/8 and 4/8, 12/8, and two values just below the top
+    check("green rounding", dm.round_eighths([3, 4, 12, 32756, 32759]), [0, 1, 2, 4095, 4095])
 
 
 def transpose_frame(raw):
@@ -88,7 +96,7 @@ def green_mirror_cases():
     raw[1:3, 0] = [100, 900]
     # lH = 2000 - 800 - 800 = 400, gH = 0 + 400, eH = 2 (1200) + 400 = 2800
     # lV = 2000 - 1800 = 200, gV = 0 + 200, eV = 2 (200) + 200 = 600: vertical, G = (1200 + 4) >> 3
-    green, decision = dm.green_plane(raw, 0, 0)
+    green, _, decision = dm.green_plane(raw, 0, 0)
     check("green mirror top left", [green[0, 0], decision[0, 0]], [150, dm.VERTICAL])
     # B at (7, 15) of RGGB: column 16 reads 14, 17 reads 13, row 8 reads 6, row 9 reads 5
     raw = np.full((8, 16), 500, dtype=np.int64)
@@ -96,7 +104,7 @@ def green_mirror_cases():
     raw[5:7, 15] = [2500, 1900]
     # lH = 4000 - 600 = 3400, gH = 0 + 3400, eH = 2 (2000) + 3400 = 7400
     # lV = 4000 - 5000 = -1000, gV = 0 + 1000, eV = 2 (3800) - 1000 = 6600: vertical
-    green, decision = dm.green_plane(raw, 0, 0)
+    green, _, decision = dm.green_plane(raw, 0, 0)
     check("green mirror bottom right", [green[7, 15], decision[7, 15]],
           [(2 * 6600 + 4) >> 3, dm.VERTICAL])
     # GRBG: R at (0, 15) and B at (7, 0)
@@ -104,85 +112,109 @@ def green_mirror_cases():
     raw[0, 13:16] = [0, 400, 1000]
     # lH = 2000 - 0 - 0 = 2000, gH = 2000, eH = 1600 + 2000 = 3600; lV = 1000, gV = 1000,
     # eV = 2000 + 1000 = 3000: vertical, G = (6000 + 4) >> 3 = 750
-    green, decision = dm.green_plane(raw, 1, 0)
+    green, _, decision = dm.green_plane(raw, 1, 0)
     check("green mirror top right", [green[0, 15], decision[0, 15]], [750, dm.VERTICAL])
     raw = np.full((8, 16), 500, dtype=np.int64)
     raw[5:8, 0] = [100, 300, 700]
     # lV = 1400 - 200 = 1200, gV = 1200, eV = 1200 + 1200 = 2400; lH = 400, gH = 400,
     # eH = 2000 + 400 = 2400: horizontal, G = (4800 + 4) >> 3 = 600
-    green, decision = dm.green_plane(raw, 1, 0)
+    green, _, decision = dm.green_plane(raw, 1, 0)
     check("green mirror bottom left", [green[7, 0], decision[7, 0]], [600, dm.HORIZONTAL])
 
 
 # RED AND BLUE BY HAND
 
 def red_blue_cases():
-    # With G given, D = I - G at the R and B sites of RGGB
+    # With G8 given, D8 = 8 I - G8 at the R and B sites of RGGB; Cr and Cb are in quarters
     height, width = 8, 16
     raw = np.full((height, width), 1000, dtype=np.int64)
-    green = np.full((height, width), 1000, dtype=np.int64)
+    green8 = np.full((height, width), 8000, dtype=np.int64)
     # G site (2, 3), a red row: R at (2, 2) and (2, 4), B at (1, 3) and (3, 3)
-    raw[2, 2], raw[2, 4] = 997, 1000            # D = -3 and 0: (-3 + 0 + 1) >> 1 = -1
-    raw[1, 3], raw[3, 3] = 1006, 1001           # D = 6 and 1: (7 + 1) >> 1 = 4
-    cr, cb, decision = dm.red_blue(raw, green, 0, 0)
-    check("rb at a G site of a red row", [cr[2, 3], cb[2, 3], decision[2, 3]], [-1, 4, -1])
+    raw[2, 2] = 997                             # D8 = -24
+    green8[2, 4] = 8003                         # D8 = -3: (-27 + 2) >> 2 = -7
+    raw[1, 3], raw[3, 3] = 1006, 1001           # D8 = 8048 - 7999 = 49 and 8
+    green8[1, 3] = 7999                         # (57 + 2) >> 2 = 14
+    cr, cb, decision = dm.red_blue(raw, green8, 0, 0)
+    check("rb at a G site of a red row", [cr[2, 3], cb[2, 3], decision[2, 3]], [-7, 14, -1])
     # G site (3, 2), a blue row: B at (3, 1) and (3, 3), R at (2, 2) and (4, 2)
-    raw[3, 1] = 996                             # B: D = -4 and 1: (-3 + 1) >> 1 = -1
-    raw[4, 2] = 1002                            # R: D = -3 and 2: (-1 + 1) >> 1 = 0
-    cr, cb, decision = dm.red_blue(raw, green, 0, 0)
-    check("rb at a G site of a blue row", [cr[3, 2], cb[3, 2]], [0, -1])
+    raw[3, 1] = 996                             # B: D8 = -32 and 8: (-24 + 2) >> 2 = -6
+    raw[4, 2] = 1002                            # R: D8 = -24 and 16: (-8 + 2) >> 2 = -2
+    cr, cb, decision = dm.red_blue(raw, green8, 0, 0)
+    check("rb at a G site of a blue row", [cr[3, 2], cb[3, 2]], [-2, -6])
 
     # R site (4, 4): diagonal B sites (3, 3), (5, 5), (3, 5), (5, 3)
     raw = np.full((height, width), 1000, dtype=np.int64)
-    green = np.full((height, width), 1000, dtype=np.int64)
-    raw[4, 4] = 1200
+    green8 = np.full((height, width), 8000, dtype=np.int64)
+    raw[4, 4] = 1200                            # D8 = 1600: Cr = 1601 >> 1 = 800
     raw[3, 3], raw[5, 5], raw[3, 5], raw[5, 3] = 1010, 1030, 1100, 1500
-    # dD1 = |1010 - 1030| + 0 = 20, dD2 = |1100 - 1500| = 400: first, (10 + 30 + 1) >> 1 = 20
-    cr, cb, decision = dm.red_blue(raw, green, 0, 0)
-    check("rb diagonal first", [cr[4, 4], cb[4, 4], decision[4, 4]], [200, 20, dm.DIAG_FIRST])
-    # T = 380: 20 + 380 = 400 is not below 400, so the mean (40 + 600 + 2) >> 2 = 160
-    cr, cb, decision = dm.red_blue(raw, green, 0, 380)
-    check("rb diagonal mean", [cb[4, 4], decision[4, 4]], [160, dm.DIAG_MEAN])
-    # rounded G enters the gradients: 2 G(4, 4) - G(3, 5) - G(5, 3) of 2400 - 1000 - 1000 = 400
-    # makes dD2 = 800, and G(3, 3) = 1700 makes dD1 = 20 + |2400 - 1700 - 1000| = 320
-    green[4, 4] = 1200
-    green[3, 3] = 1700
-    cr, cb, decision = dm.red_blue(raw, green, 0, 0)
-    # D(3, 3) = 1010 - 1700 = -690: (-690 + 30 + 1) >> 1 = -330
-    check("rb diagonal with G", [cr[4, 4], cb[4, 4], decision[4, 4]], [0, -330, dm.DIAG_FIRST])
-    # the second diagonal, at a B site of BGGR (4, 4): (100 + 500 + 1) >> 1 = 300
+    # dD1 = |1010 - 1030| + 0 = 20, dD2 = |1100 - 1500| = 400: first, (80 + 240 + 2) >> 2 = 80
+    cr, cb, decision = dm.red_blue(raw, green8, 0, 0)
+    check("rb diagonal first", [cr[4, 4], cb[4, 4], decision[4, 4]], [800, 80, dm.DIAG_FIRST])
+    # G8 = 8005 at the center: D8 = 1595 and Cr = 1596 >> 1 = 798, a half rounded up, while
+    # the rounded G = 8009 >> 3 = 1001 adds 2 to both gradients: dD1 = 22, dD2 = 402
+    green8[4, 4] = 8005
+    cr, cb, decision = dm.red_blue(raw, green8, 0, 0)
+    check("rb own half", [cr[4, 4], cb[4, 4], decision[4, 4]], [798, 80, dm.DIAG_FIRST])
+    # G8(3, 3) = 7996 is 999.5 DN and rounds to G = 1000, so dD1 = 20 and dD2 = 400 again,
+    # while D8(3, 3) = 8080 - 7996 = 84 makes S1 = 324. T = 380: 20 + 380 = 400 is not below
+    # 400, so the mean (324 + 4800 + 4) >> 3 = 641
+    green8[4, 4] = 8000
+    green8[3, 3] = 7996
+    cr, cb, decision = dm.red_blue(raw, green8, 0, 380)
+    check("rb diagonal mean", [cb[4, 4], decision[4, 4]], [641, dm.DIAG_MEAN])
+    # T = 379 is one below: the first diagonal, (324 + 2) >> 2 = 81. A G truncated to 999
+    # would give dD1 = 21 and the mean.
+    cr, cb, decision = dm.red_blue(raw, green8, 0, 379)
+    check("rb diagonal rounded G", [cb[4, 4], decision[4, 4]], [81, dm.DIAG_FIRST])
+    # rounded G enters the gradients: G(4, 4) = 1200 makes dD2 = 400 + |2400 - 2000| = 800,
+    # and G8(3, 3) = 13596 rounds to G = 1700, so dD1 = 20 + |2400 - 1700 - 1000| = 320
+    green8[4, 4] = 9600
+    green8[3, 3] = 13596
+    cr, cb, decision = dm.red_blue(raw, green8, 0, 0)
+    # D8(3, 3) = 8080 - 13596 = -5516, D8(5, 5) = 240: (-5276 + 2) >> 2 = -1319
+    check("rb diagonal with G", [cr[4, 4], cb[4, 4], decision[4, 4]],
+          [0, -1319, dm.DIAG_FIRST])
+    # the second diagonal, at a B site of BGGR (4, 4): (800 + 4000 + 2) >> 2 = 1200
     raw = np.full((height, width), 1000, dtype=np.int64)
-    green = np.full((height, width), 1000, dtype=np.int64)
+    green8 = np.full((height, width), 8000, dtype=np.int64)
     raw[3, 3], raw[5, 5], raw[3, 5], raw[5, 3] = 1000, 1900, 1100, 1500
-    cr, cb, decision = dm.red_blue(raw, green, 3, 0)
-    check("rb diagonal second", [cr[4, 4], cb[4, 4], decision[4, 4]], [300, 0, dm.DIAG_SECOND])
-    # negative mean rounds towards minus infinity: S1 + S2 = -7, (-7 + 2) >> 2 = -2
+    cr, cb, decision = dm.red_blue(raw, green8, 3, 0)
+    check("rb diagonal second", [cr[4, 4], cb[4, 4], decision[4, 4]],
+          [1200, 0, dm.DIAG_SECOND])
+    # negative halves round up: D8 = -24, -20, -8, -8 give S1 + S2 = -60, (-60 + 4) >> 3 = -7,
+    # and D8 = -3 at the center gives Cr = (-3 + 1) >> 1 = -1. G(5, 5) = 8008 >> 3 = 1001
+    # makes dD1 = 1 + 1 = 2 and dD2 = 0, which T = 10 turns into the mean.
     raw = np.full((height, width), 1000, dtype=np.int64)
     raw[3, 3], raw[5, 5], raw[3, 5], raw[5, 3] = 997, 998, 999, 999
-    cr, cb, decision = dm.red_blue(raw, green, 0, 10)
-    check("rb negative mean", [cb[4, 4], decision[4, 4]], [-2, dm.DIAG_MEAN])
+    green8[5, 5] = 8004
+    green8[4, 4] = 8003
+    cr, cb, decision = dm.red_blue(raw, green8, 0, 10)
+    check("rb negative halves", [cr[4, 4], cb[4, 4], decision[4, 4]], [-1, -7, dm.DIAG_MEAN])
 
 
 def red_blue_mirror_cases():
     height, width = 8, 16
-    green = np.full((height, width), 2000, dtype=np.int64)
+    green8 = np.full((height, width), 16000, dtype=np.int64)
     # R at (0, 0) of RGGB: the B diagonals (-1, -1), (1, 1), (-1, 1), (1, -1) all read (1, 1)
     raw = np.full((height, width), 2000, dtype=np.int64)
-    raw[1, 1] = 2100
-    cr, cb, decision = dm.red_blue(raw, green, 0, 0)
-    check("rb mirror corner", [cb[0, 0], decision[0, 0]], [100, dm.DIAG_MEAN])
-    # G at (0, 1): column mean of B at (-1, 1) and (1, 1), both (1, 1)
-    check("rb mirror top G", [cb[0, 1], cr[0, 1]], [100, 0])
-    # G at (7, 0) of RGGB sits in a blue row: row mean of B at (7, -1) = (7, 1) and (7, 1)
+    raw[1, 1] = 2100                            # D8 = 800: (3200 + 4) >> 3 = 400
+    cr, cb, decision = dm.red_blue(raw, green8, 0, 0)
+    check("rb mirror corner", [cb[0, 0], decision[0, 0]], [400, dm.DIAG_MEAN])
+    # G at (0, 1): column mean of B at (-1, 1) and (1, 1), both (1, 1): (1600 + 2) >> 2 = 400
+    check("rb mirror top G", [cb[0, 1], cr[0, 1]], [400, 0])
+    # G at (7, 0) of RGGB sits in a blue row: row mean of B at (7, -1) = (7, 1) and (7, 1),
+    # D8 = -792: (-1584 + 2) >> 2 = -396
     raw = np.full((height, width), 2000, dtype=np.int64)
     raw[7, 1] = 1901
-    cr, cb, decision = dm.red_blue(raw, green, 0, 0)
-    check("rb mirror left G", [cb[7, 0], cr[7, 0]], [-99, 0])
-    # G at (6, 15) of RGGB sits in a red row: R at (6, 14) and (6, 16) = (6, 14)
+    cr, cb, decision = dm.red_blue(raw, green8, 0, 0)
+    check("rb mirror left G", [cb[7, 0], cr[7, 0]], [-396, 0])
+    # G at (6, 15) of RGGB sits in a red row: R at (6, 14) and (6, 16) = (6, 14),
+    # D8 = 18664 - 16001 = 2663: (5326 + 2) >> 2 = 1332, a half rounded up
     raw = np.full((height, width), 2000, dtype=np.int64)
     raw[6, 14] = 2333
-    cr, cb, decision = dm.red_blue(raw, green, 0, 0)
-    check("rb mirror right G", [cr[6, 15], cb[6, 15]], [333, 0])
+    green8[6, 14] = 16001
+    cr, cb, decision = dm.red_blue(raw, green8, 0, 0)
+    check("rb mirror right G", [cr[6, 15], cb[6, 15]], [1332, 0])
 
 
 # CHROMA ARITHMETIC BY HAND
@@ -202,6 +234,9 @@ def chroma_cases():
     # RATIO(100, 160): e = 7, NORM = 160 << 8 = 40960, i = 32, g = 0, RCP = T[32] = 104858,
     # (100 * 104858 + 512) >> 10 = 10240
     check("ratio", m.ratio(100, 160), 10240)
+    # the chroma ratio takes d in quarters: (400 * 104858 + 2^11) >> 12 = 10240 again, and
+    # one quarter more, (401 * 104858 + 2^11) >> 12 = 42050106 >> 12 = 10266
+    check("chroma ratio", dm.chroma_ratio([400, 401], 160), [10240, 10266])
     # WR at v = 300 with CRANGE[1] = 200, CRANGE[2] = 100: k = 1, f = 44,
     # (256 * 200 - 100 * 44 + 8) >> 4 = (51200 - 4400 + 8) >> 4 = 2925
     crange = [255, 200, 100] + [50] * 13
@@ -209,15 +244,20 @@ def chroma_cases():
     # the last knot falls to zero: v = 4000, k = 15, f = 160, (256 * 50 - 50 * 160 + 8) >> 4 = 300
     check("range weight last knot", dm.range_weight(4000, crange), 300)
     check("range weight beyond", dm.range_weight([4095, 4096, 9000], crange), [3, 0, 0])
-    # signed mean with a lone center weight: w = 255 * 4080 = 1040400, SR = 100 w
-    # (104040000 * 66051 + 2^35) >> 36 = 100, and the sign is kept
-    check("signed mean", dm.signed_mean([104040000, -104040000, 0], 1040400), [100, -100, 0])
-    # clamp of the magnitude: SR = 5000 SW
-    check("signed mean clamp", dm.signed_mean([5000 * 1040400, -5000 * 1040400], 1040400),
+    # signed mean with a lone center weight: w = 255 * 4080 = 1040400, SR = 400 w in quarters,
+    # (416160000 * 66051 + 2^37) >> 38 = 100, and the sign is kept
+    check("signed mean", dm.signed_mean([416160000, -416160000, 0], 1040400), [100, -100, 0])
+    # clamp of the magnitude: SR = 20000 SW, 5000 DN
+    check("signed mean clamp", dm.signed_mean([20000 * 1040400, -20000 * 1040400], 1040400),
           [4095, -4095])
-    # SW = 3, SR = 4: RCP(NORM(3)) = RCP(49152) = T[64] - 0 = 87381,
-    # (4 * 87381 + 2^17) >> 18 = (349524 + 131072) >> 18 = 1
-    check("signed mean small", dm.signed_mean(4, 3), 1)
+    # SW = 1: q = RCP(32768) = 2^17, so SR = 202 quarters, 50.5 DN, rounds up to
+    # (202 * 2^17 + 2^18) >> 19 = 51, and SR = 201 rounds down to 50
+    # The magnitude is rounded, so -50.5 DN goes to -51.
+    check("signed mean half", dm.signed_mean([202, 201, -202, -203], 1), [51, 50, -51, -51])
+    # SW = 3: RCP(NORM(3)) = RCP(49152) = T[64] - 0 = 87381, just below 2^18 / 3, so
+    # SR = 6, exactly half a DN, gives (524286 + 2^19) >> 20 = 0, and SR = 7 gives
+    # (611667 + 524288) >> 20 = 1
+    check("signed mean small", dm.signed_mean([6, 7], 3), [0, 1])
     # weight classes
     check("classes", [dm.weight_class(dy, dx) for dy, dx in
                       [(0, 0), (0, 2), (-2, 0), (2, 2), (-4, 0), (0, 4), (2, -4), (-4, 2), (4, 4)]],
@@ -229,33 +269,40 @@ def chroma_filter_cases():
     green = np.full((height, width), 1000, dtype=np.int64)
     cr = np.zeros((height, width), dtype=np.int64)
     cb = np.zeros((height, width), dtype=np.int64)
-    # every weight zero but the forced center of 1: each pixel keeps its own differences
-    cr[3, 5] = 50
-    cb[3, 5] = -70
+    # every weight zero but the forced center of 1: each pixel keeps its own differences,
+    # rounded to whole DN (202 quarters is 50.5 DN)
+    cr[3, 5] = 200
+    cb[3, 5] = -280
+    cr[3, 7] = 202
     cfg = config(width, height, chroma=1)
     red, green_out, blue = dm.chroma_filter(green, cr, cb, cfg)
-    check("chroma lone center", [red[3, 5], blue[3, 5], green_out[3, 5]], [1050, 930, 1000])
-    # off: R = clamp(G + Cr)
-    cr[0, 0] = -2000
-    cb[0, 0] = 3500
+    check("chroma lone center", [red[3, 5], blue[3, 5], green_out[3, 5], red[3, 7]],
+          [1050, 930, 1000, 1051])
+    # off: R = clamp(G + ((Cr + 2) >> 2))
+    cr[0, 0] = -8000
+    cb[0, 0] = 14000
+    cr[1, 1] = 6                                # 1.5 DN rounds up to 2
+    cb[1, 1] = -6                               # -1.5 DN rounds up to -1
+    cr[1, 2] = 5                                # 1.25 DN rounds to 1
     red, green_out, blue = dm.chroma_filter(green, cr, cb, config(width, height))
     check("chroma off clamp", [red[0, 0], blue[0, 0]], [0, 4095])
+    check("chroma off rounding", [red[1, 1], blue[1, 1], red[1, 2]], [1002, 999, 1001])
     # Equal weights everywhere with a range LUT of 255 out to 4 sigma. At (4, 6) every tap of
     # class 1 and above reads 0 and the center 100, the sigma is far above the differences.
     cr = np.zeros((height, width), dtype=np.int64)
     cb = np.zeros((height, width), dtype=np.int64)
-    cr[4, 6] = 100
+    cr[4, 6] = 400                              # 100 DN
     cfg = config(width, height, chroma=1, csw=[255, 0, 0, 0, 0, 0],
                  cnoise=[4095] * dm.CNOISE_N, crange=[255] * dm.CRANGE_N)
     red, _, blue = dm.chroma_filter(green, cr, cb, cfg)
     check("chroma center class only", [red[4, 6], blue[4, 6], red[4, 4]], [1100, 1000, 1000])
     # Class 1 weight 255 as well: the center sees itself and four zero taps at distance 2.
-    # v = RATIO(100, 4095): e = 11, NORM = 4095 << 4 = 65520, i = 127, g = 240,
-    # RCP = 65793 - ((257 * 240 + 128) >> 8) = 65793 - 241 = 65552,
-    # v = (100 * 65552 + 2^13) >> 14 = 400, WR = (256 * 255 + 0 + 8) >> 4 = 4080,
-    # every w = 1040400, SW = 5 w, SR = 100 w: NORM(5202000) = 5202000 >> 7 = 40640,
+    # s = 4095: e = 11, NORM = 4095 << 4 = 65520, i = 127, g = 240,
+    # RCP = 65793 - ((257 * 240 + 128) >> 8) = 65793 - 241 = 65552, d = 400 quarters,
+    # v = (400 * 65552 + 2^15) >> 16 = 400, WR = (256 * 255 + 0 + 8) >> 4 = 4080,
+    # every w = 1040400, SW = 5 w, SR = 400 w: NORM(5202000) = 5202000 >> 7 = 40640,
     # i = 30, g = 192, T[30] = 106184, T[31] = 105517, RCP = 106184 - ((667 * 192 + 128) >> 8)
-    # = 106184 - 500 = 105684, Cr' = (104040000 * 105684 + 2^38) >> 39 = 20
+    # = 106184 - 500 = 105684, Cr' = (416160000 * 105684 + 2^40) >> 41 = 20
     cfg["csw"] = [255, 255, 0, 0, 0, 0]
     red, _, blue = dm.chroma_filter(green, cr, cb, cfg)
     check("chroma five taps", [red[4, 6], blue[4, 6]], [1020, 1000])
@@ -264,12 +311,12 @@ def chroma_filter_cases():
     # Mirror: at (0, 0) the taps at dy = -2 and dx = -2 read (2, 0) and (0, 2), so the center
     # counts once and (2, 0) and (0, 2) twice each
     cr = np.zeros((height, width), dtype=np.int64)
-    cr[2, 0] = 200
+    cr[2, 0] = 800
     red, _, _ = dm.chroma_filter(green, cr, cb, cfg)
-    # SR = 2 * 200 w over SW = 5 w: 80, within rounding of the reciprocal
+    # SR = 2 * 800 w over SW = 5 w: 320 quarters, 80 DN, within rounding of the reciprocal
     check("chroma mirror top left", red[0, 0], 1080)
     cr = np.zeros((height, width), dtype=np.int64)
-    cr[height - 3, width - 1] = 200
+    cr[height - 3, width - 1] = 800
     red, _, _ = dm.chroma_filter(green, cr, cb, cfg)
     check("chroma mirror bottom right", red[height - 1, width - 1], 1080)
 
@@ -300,12 +347,12 @@ def scalar_demosaic(raw, cfg):
     def i_at(y, x):
         return int(raw[mirror(y, height), mirror(x, width)])
 
-    green = np.zeros((height, width), dtype=np.int64)
+    green8 = np.zeros((height, width), dtype=np.int64)
     h_count = v_count = 0
     for y in range(height):
         for x in range(width):
             if color_of(phase, y, x) == "G":
-                green[y, x] = i_at(y, x)
+                green8[y, x] = 8 * i_at(y, x)
                 continue
             lh = 2 * i_at(y, x) - i_at(y, x - 2) - i_at(y, x + 2)
             gh = abs(i_at(y, x - 1) - i_at(y, x + 1)) + abs(lh)
@@ -319,13 +366,14 @@ def scalar_demosaic(raw, cfg):
                 s, v_count = 2 * ev, v_count + 1
             else:
                 s = eh + ev
-            green[y, x] = min(4095, max(0, (s + 4) >> 3))
+            green8[y, x] = min(32760, max(0, s))
+    green = (green8 + 4) >> 3
 
     def g_at(y, x):
         return int(green[mirror(y, height), mirror(x, width)])
 
     def d_at(y, x):
-        return i_at(y, x) - g_at(y, x)
+        return 8 * i_at(y, x) - int(green8[mirror(y, height), mirror(x, width)])
 
     cr = np.zeros((height, width), dtype=np.int64)
     cb = np.zeros((height, width), dtype=np.int64)
@@ -333,8 +381,8 @@ def scalar_demosaic(raw, cfg):
         for x in range(width):
             color = color_of(phase, y, x)
             if color == "G":
-                row = (d_at(y, x - 1) + d_at(y, x + 1) + 1) >> 1
-                column = (d_at(y - 1, x) + d_at(y + 1, x) + 1) >> 1
+                row = (d_at(y, x - 1) + d_at(y, x + 1) + 2) >> 2
+                column = (d_at(y - 1, x) + d_at(y + 1, x) + 2) >> 2
                 if color_of(phase, y, x + 1) == "R":
                     cr[y, x], cb[y, x] = row, column
                 else:
@@ -347,22 +395,23 @@ def scalar_demosaic(raw, cfg):
             s1 = d_at(y - 1, x - 1) + d_at(y + 1, x + 1)
             s2 = d_at(y - 1, x + 1) + d_at(y + 1, x - 1)
             if d1 + t < d2:
-                across = (s1 + 1) >> 1
+                across = (s1 + 2) >> 2
             elif d2 + t < d1:
-                across = (s2 + 1) >> 1
+                across = (s2 + 2) >> 2
             else:
-                across = (s1 + s2 + 2) >> 2
+                across = (s1 + s2 + 4) >> 3
+            own = (d_at(y, x) + 1) >> 1
             if color == "R":
-                cr[y, x], cb[y, x] = d_at(y, x), across
+                cr[y, x], cb[y, x] = own, across
             else:
-                cr[y, x], cb[y, x] = across, d_at(y, x)
+                cr[y, x], cb[y, x] = across, own
 
     rgb = np.zeros((height, width, 3), dtype=np.int64)
     for y in range(height):
         for x in range(width):
             gc, crc, cbc = int(green[y, x]), int(cr[y, x]), int(cb[y, x])
             if not cfg["chroma_en"]:
-                out_r, out_b = crc, cbc
+                out_r, out_b = (crc + 2) >> 2, (cbc + 2) >> 2
             else:
                 k, f = gc >> 8, gc & 255
                 noise = cfg["cnoise"]
@@ -376,7 +425,7 @@ def scalar_demosaic(raw, cfg):
                         ty, tx = mirror(y + dy, height), mirror(x + dx, width)
                         tcr, tcb = int(cr[ty, tx]), int(cb[ty, tx])
                         d = abs(tcr - crc) + abs(tcb - cbc)
-                        v = (d * r + (1 << (e + 2))) >> (e + 3)
+                        v = (d * r + (1 << (e + 4))) >> (e + 5)
                         if v >= 4096:
                             wr = 0
                         else:
@@ -393,7 +442,7 @@ def scalar_demosaic(raw, cfg):
                 q = int(m.rcp(m.norm(sw)))
 
                 def mean(total):
-                    magnitude = min(4095, (abs(total) * q + (1 << (e2 + 16))) >> (e2 + 17))
+                    magnitude = min(4095, (abs(total) * q + (1 << (e2 + 18))) >> (e2 + 19))
                     return magnitude if total >= 0 else -magnitude
 
                 out_r, out_b = mean(sr), mean(sb)
@@ -451,6 +500,17 @@ def float_cases():
     raw[2, 1] = 1333
     cr, cb = stn_dm_float.red_blue(raw, green, 1, np.full((8, 16), dm.DIAG_MEAN))
     check("float mirrored row mean", cr[2, 0], 333.0)
+    # With the same decisions the float G is G8 / 8 exactly, and Cr and Cb differ from the
+    # quarters by at most their own rounding of half a quarter
+    rng = np.random.default_rng(20262)
+    raw = rng.integers(0, 4096, size=(10, 20))
+    for phase in range(4):
+        res = dm.demosaic(raw, config(20, 10, phase=phase, threshold=100))
+        green = stn_dm_float.green_plane(raw, phase, res.green_decision)
+        cr, cb = stn_dm_float.red_blue(raw, green, phase, res.diagonal)
+        check("float G8 phase %d" % phase, 8 * green, res.green8.astype(np.float64))
+        worst = max(np.max(np.abs(4 * cr - res.cr)), np.max(np.abs(4 * cb - res.cb)))
+        check("float quarters phase %d" % phase, bool(worst <= 0.5), True)
 
 
 # REGISTERS AND INGRESS

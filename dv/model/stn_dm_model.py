@@ -10,7 +10,9 @@ from stn_model import as_int  # noqa: E402
 
 # SIZES AND REGISTER MAP
 PIX_MAX = m.PIX_MAX
-DIFF_MIN = -4096
+G8_MAX = 8 * PIX_MAX             # green in eighths of a DN
+DIFF_MIN = -(1 << 14)            # color differences in quarters of a DN
+CDIST_SHIFT = 2                  # fraction bits of the chroma distance
 GRAD_W = 14
 CSW_N = 6
 CNOISE_N = 17
@@ -76,8 +78,14 @@ def clamp(x):
     return np.clip(as_int(x), 0, PIX_MAX)
 
 
-def floor_half(x):
-    return as_int(x) >> 1
+def round_eighths(x):
+    """Whole DN of a value in eighths, halves rounded up"""
+    return (as_int(x) + 4) >> 3
+
+
+def round_quarters(x):
+    """Whole DN of a value in quarters, halves rounded up"""
+    return (as_int(x) + 2) >> 2
 
 
 def site_masks(height, width, phase):
@@ -101,7 +109,7 @@ def shifted(padded, pad, dy, dx, height, width):
 
 
 def green_plane(raw, phase, threshold):
-    """G plane and the decision of every site (-1 at G sites)"""
+    """Rounded G, G8 in eighths and the decision of every site (-1 at G sites)"""
     raw = as_int(raw)
     height, width = raw.shape
     red, blue = site_masks(height, width, phase)
@@ -121,10 +129,10 @@ def green_plane(raw, phase, threshold):
     horizontal = gh + threshold < gv
     vertical = gv + threshold < gh
     s = np.where(horizontal, 2 * eh, np.where(vertical, 2 * ev, eh + ev))
-    green = np.where(color, clamp((s + 4) >> 3), raw)
+    green8 = np.where(color, np.clip(s, 0, G8_MAX), 8 * raw)
     decision = np.where(horizontal, HORIZONTAL, np.where(vertical, VERTICAL, MEAN))
     decision = np.where(color, decision, -1)
-    return green, decision
+    return round_eighths(green8), green8, decision
 
 
 def diagonal_choice(raw_at, green_at, threshold):
@@ -139,23 +147,25 @@ def diagonal_choice(raw_at, green_at, threshold):
 
 
 def diagonal_difference(diff_at, choice):
+    """Mean of the diagonal D8 in quarters"""
     s1 = diff_at(-1, -1) + diff_at(1, 1)
     s2 = diff_at(-1, 1) + diff_at(1, -1)
-    return np.where(choice == DIAG_FIRST, (s1 + 1) >> 1,
-                    np.where(choice == DIAG_SECOND, (s2 + 1) >> 1, (s1 + s2 + 2) >> 2))
+    return np.where(choice == DIAG_FIRST, (s1 + 2) >> 2,
+                    np.where(choice == DIAG_SECOND, (s2 + 2) >> 2, (s1 + s2 + 4) >> 3))
 
 
-def red_blue(raw, green, phase, threshold, diagonal=None):
-    """Cr, Cb and the diagonal decision (-1 at G sites). diagonal, when given, overrides
-    the decision (for a model whose G differs)."""
+def red_blue(raw, green8, phase, threshold, diagonal=None):
+    """Cr and Cb in quarters of a DN from G8, and the diagonal decision (-1 at G sites).
+    diagonal, when given, overrides the decision (for a model whose G differs)."""
     raw = as_int(raw)
-    green = as_int(green)
+    green8 = as_int(green8)
     height, width = raw.shape
     red, blue = site_masks(height, width, phase)
     pad = 1
     praw = mirror_pad(raw, pad)
-    pgreen = mirror_pad(green, pad)
-    pdiff = praw - pgreen
+    pgreen8 = mirror_pad(green8, pad)
+    pgreen = round_eighths(pgreen8)
+    pdiff = 8 * praw - pgreen8
 
     def raw_at(dy, dx):
         return shifted(praw, pad, dy, dx, height, width)
@@ -170,11 +180,11 @@ def red_blue(raw, green, phase, threshold, diagonal=None):
     if diagonal is not None:
         choice = np.where(diagonal >= 0, diagonal, choice)
     across = diagonal_difference(diff_at, choice)
-    row_mean = (diff_at(0, -1) + diff_at(0, 1) + 1) >> 1
-    column_mean = (diff_at(-1, 0) + diff_at(1, 0) + 1) >> 1
+    row_mean = (diff_at(0, -1) + diff_at(0, 1) + 2) >> 2
+    column_mean = (diff_at(-1, 0) + diff_at(1, 0) + 2) >> 2
 
     red_row = (np.arange(height) % 2 == RED_SITE[phase][0])[:, None]
-    own = diff_at(0, 0)
+    own = (diff_at(0, 0) + 1) >> 1
     cr = np.where(red, own, np.where(blue, across, np.where(red_row, row_mean, column_mean)))
     cb = np.where(blue, own, np.where(red, across, np.where(red_row, column_mean, row_mean)))
     decision = np.where(red | blue, choice, -1)
@@ -198,29 +208,36 @@ def weight_class(dy, dx):
 
 
 def signed_mean(total, weight_sum):
-    """sign(S) min(4095, (|S| q + 2^(e+16)) >> (e+17)) with q = RCP(NORM(SW))"""
+    """Whole DN of a weighted sum of quarters:
+    sign(S) min(4095, (|S| q + 2^(e+18)) >> (e+19)) with q = RCP(NORM(SW))"""
     total = as_int(total)
     e = m.msb(weight_sum)
     q = m.rcp(m.norm(weight_sum))
-    magnitude = (np.abs(total) * q + np.left_shift(1, e + 16)) >> (e + 17)
+    magnitude = (np.abs(total) * q + np.left_shift(1, e + 18)) >> (e + 19)
     return np.sign(total) * np.minimum(PIX_MAX, magnitude)
 
 
+def chroma_ratio(d, s):
+    """Ratio index of a distance d in quarters against sigma s: stn_ratio with PRE_SHIFT 2"""
+    e = m.msb(s)
+    r = m.rcp(m.norm(s))
+    shift = e + 3 + CDIST_SHIFT
+    return (as_int(d) * r + np.left_shift(1, shift - 1)) >> shift
+
+
 def chroma_filter(green, cr, cb, cfg):
-    """(R, G, B) of the chroma stage; the filter only runs with chroma_en"""
+    """(R, G, B) of the chroma stage from the rounded G and Cr, Cb in quarters; the filter
+    only runs with chroma_en"""
     green = as_int(green)
     cr = as_int(cr)
     cb = as_int(cb)
     if not cfg["chroma_en"]:
-        return clamp(green + cr), green.copy(), clamp(green + cb)
+        return clamp(green + round_quarters(cr)), green.copy(), clamp(green + round_quarters(cb))
     height, width = green.shape
     pad = 4
     pcr = mirror_pad(cr, pad)
     pcb = mirror_pad(cb, pad)
     s = sigma_c(green, cfg["cnoise"])
-    e = m.msb(s)
-    r = m.rcp(m.norm(s))
-    half = np.left_shift(1, e + 2)
     sw = np.zeros_like(green)
     sr = np.zeros_like(green)
     sb = np.zeros_like(green)
@@ -229,7 +246,7 @@ def chroma_filter(green, cr, cb, cfg):
             tap_cr = shifted(pcr, pad, dy, dx, height, width)
             tap_cb = shifted(pcb, pad, dy, dx, height, width)
             d = np.abs(tap_cr - cr) + np.abs(tap_cb - cb)
-            v = (d * r + half) >> (e + 3)
+            v = chroma_ratio(d, s)
             w = int(cfg["csw"][weight_class(dy, dx)]) * range_weight(v, cfg["crange"])
             if dy == 0 and dx == 0:
                 w = np.maximum(w, 1)
@@ -250,8 +267,8 @@ def demosaic(raw, cfg, flags=None):
     raw = as_int(raw)
     res = DemosaicResult()
     res.raw = raw
-    res.green, res.green_decision = green_plane(raw, cfg["phase"], cfg["threshold"])
-    res.cr, res.cb, res.diagonal = red_blue(raw, res.green, cfg["phase"], cfg["threshold"])
+    res.green, res.green8, res.green_decision = green_plane(raw, cfg["phase"], cfg["threshold"])
+    res.cr, res.cb, res.diagonal = red_blue(raw, res.green8, cfg["phase"], cfg["threshold"])
     res.red_out, res.green_out, res.blue_out = chroma_filter(res.green, res.cr, res.cb, cfg)
     res.rgb = np.stack([res.red_out, res.green_out, res.blue_out], axis=2)
     res.green_h = int(np.sum(res.green_decision == HORIZONTAL))
