@@ -132,7 +132,7 @@ D2   Nine chroma taps at 0 and ±2 reach only neighbours whose  medium   25 taps
 D3   The diagonal gradients of red and blue use rounded G, so  medium   The floating-point model takes the green and diagonal      dm_accuracy_target
      a floating-point model can pick one diagonal where the            decisions from the bit-exact model.
      fixed one averages four, moving B by tens of DN.
-D4   Back-to-back frames of H ≤ 8 need a third context, and    low      Full rate is stated for H ≥ 12 and W/P of at least the     dm_small_frames; the limits in the
-     rows of fewer beats than a stage's latency wait for the           longest stage latency; smaller frames run slower.          README
+D4   Back-to-back frames of H ≤ 8 need a third context, and    low      Full rate is stated for H ≥ 12 and W/P of at least the     dm_small_frames, dm_full_rate_limits;
+     rows of fewer beats than a stage's latency wait for the           longest stage latency; smaller frames run slower.          the limits in the README
      row above to leave the previous stage.
 ==== ========================================================= ======== ========================================================== ==========================================
