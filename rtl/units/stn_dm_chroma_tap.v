@@ -124,34 +124,51 @@ module stn_dm_chroma_tap #(
     wire [ RANGE_W-1:0] range_pick_s10 = far_s10 ? {RANGE_W{1'b0}} : range_weight_s10;
     wire [WEIGHT_W-1:0] product_s10 = spatial_s10 * range_pick_s10;
 
+    wire [WEIGHT_W-1:0] weight_s10;
+
     generate
         if (CENTER != 0) begin : g_center
             // The center weight is at least one, so the weight sum is never zero.
             wire none_s10 = (spatial_s10 == {DM_CSW_WW{1'b0}}) || (range_pick_s10 == {RANGE_W{1'b0}});
 
-            always @(posedge clk) begin
-                weight_s11 <= none_s10 ? WEIGHT_ONE : product_s10;
-            end
+            assign weight_s10 = none_s10 ? WEIGHT_ONE : product_s10;
         end else begin : g_plain
-            always @(posedge clk) begin
-                weight_s11 <= product_s10;
-            end
+            assign weight_s10 = product_s10;
         end
     endgenerate
+
+    // WEIGHT COPIES
+    // Each product reads its own registered copy of its half of the weight, and the
+    // output copy feeds only the weight sum, so no weight bit drives more than one
+    // product. keep stops synthesis from joining the copies.
+    (* keep *)
+    reg [WEIGHT_TOP_W-1:0] cr_weight_top_s11;
+    (* keep *)
+    reg [WEIGHT_SPLIT-1:0] cr_weight_bottom_s11;
+    (* keep *)
+    reg [WEIGHT_TOP_W-1:0] cb_weight_top_s11;
+    (* keep *)
+    reg [WEIGHT_SPLIT-1:0] cb_weight_bottom_s11;
+
+    always @(posedge clk) begin
+        weight_s11           <= weight_s10;
+        cr_weight_top_s11    <= weight_s10[WEIGHT_W-1:WEIGHT_SPLIT];
+        cr_weight_bottom_s11 <= weight_s10[WEIGHT_SPLIT-1:0];
+        cb_weight_top_s11    <= weight_s10[WEIGHT_W-1:WEIGHT_SPLIT];
+        cb_weight_bottom_s11 <= weight_s10[WEIGHT_SPLIT-1:0];
+    end
 
     // WEIGHTED DIFFERENCES
     // The differences enter offset by 16384 (sign bit inverted), so every product and
     // sum is unsigned. The pixel takes 16384 * SW off the sums.
     wire [DM_DIFF_W-1:0] cr_offset_s11 = {~tap_cr_s11[DM_DIFF_W-1], tap_cr_s11[DM_DIFF_W-2:0]};
     wire [DM_DIFF_W-1:0] cb_offset_s11 = {~tap_cb_s11[DM_DIFF_W-1], tap_cb_s11[DM_DIFF_W-2:0]};
-    wire [WEIGHT_TOP_W-1:0] weight_top_s11 = weight_s11[WEIGHT_W-1:WEIGHT_SPLIT];
-    wire [WEIGHT_SPLIT-1:0] weight_bottom_s11 = weight_s11[WEIGHT_SPLIT-1:0];
 
     always @(posedge clk) begin
-        cr_top_s12    <= weight_top_s11 * cr_offset_s11;
-        cr_bottom_s12 <= weight_bottom_s11 * cr_offset_s11;
-        cb_top_s12    <= weight_top_s11 * cb_offset_s11;
-        cb_bottom_s12 <= weight_bottom_s11 * cb_offset_s11;
+        cr_top_s12    <= cr_weight_top_s11 * cr_offset_s11;
+        cr_bottom_s12 <= cr_weight_bottom_s11 * cr_offset_s11;
+        cb_top_s12    <= cb_weight_top_s11 * cb_offset_s11;
+        cb_bottom_s12 <= cb_weight_bottom_s11 * cb_offset_s11;
     end
 
 endmodule
