@@ -80,16 +80,6 @@ module stn_dm_chroma_pixel (
         .msb(sigma_msb_s5)
     );
 
-    // SPATIAL WEIGHTS
-    // One copy for the pixel, so no class weight fans out to the taps of every pixel.
-    // keep stops synthesis from joining the copies.
-    (* keep *)
-    reg [DM_CSW_N*DM_CSW_WW-1:0] spatial_s10;
-
-    always @(posedge clk) begin
-        spatial_s10 <= spatial_s9;
-    end
-
     // TAP ROWS
     // Each row of five taps reads its own registered copy of the center differences
     // and of the range table. keep stops synthesis from joining the copies.
@@ -160,7 +150,7 @@ module stn_dm_chroma_pixel (
                 .rcp_s6       (rcp_s6),
                 .msb_s6       (msb_s6),
                 .range_s8     (row_range_s8[TAP_ROW*DM_CRANGE_N*DM_CRANGE_WW+:DM_CRANGE_N*DM_CRANGE_WW]),
-                .spatial_s10  (spatial_s10[CLASS*DM_CSW_WW+:DM_CSW_WW]),
+                .spatial_s9   (spatial_s9[CLASS*DM_CSW_WW+:DM_CSW_WW]),
                 .tap_cr_s11   (tap_s11[0+:DM_DIFF_W]),
                 .tap_cb_s11   (tap_s11[DM_DIFF_W+:DM_DIFF_W]),
                 .weight_s11   (weights_s11[tap*WEIGHT_W+:WEIGHT_W]),

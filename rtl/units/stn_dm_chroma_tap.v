@@ -10,7 +10,7 @@ module stn_dm_chroma_tap #(
     rcp_s6,
     msb_s6,
     range_s8,
-    spatial_s10,
+    spatial_s9,
     tap_cr_s11,
     tap_cb_s11,
     weight_s11,
@@ -45,7 +45,7 @@ module stn_dm_chroma_tap #(
     input wire [RCP_OUT_W-1:0] rcp_s6;
     input wire [MSB_W-1:0] msb_s6;
     input wire [DM_CRANGE_N*DM_CRANGE_WW-1:0] range_s8;
-    input wire [DM_CSW_WW-1:0] spatial_s10;
+    input wire [DM_CSW_WW-1:0] spatial_s9;
     input wire [DM_DIFF_W-1:0] tap_cr_s11;
     input wire [DM_DIFF_W-1:0] tap_cb_s11;
     output reg [WEIGHT_W-1:0] weight_s11;
@@ -102,7 +102,6 @@ module stn_dm_chroma_tap #(
     wire [(DM_CRANGE_N+1)*DM_CRANGE_WW-1:0] knots_s8 = {{DM_CRANGE_WW{1'b0}}, range_s8};
     wire [RANGE_W-1:0] range_weight_s10;
     reg far_s9;
-    reg far_s10;
 
     stn_lut_interp #(
         .ENTRY_W    (DM_CRANGE_WW),
@@ -115,21 +114,23 @@ module stn_dm_chroma_tap #(
         .value   (range_weight_s10)
     );
 
+    // WEIGHT
+    // A far tap zeroes its own copy of the spatial weight a clock ahead, so the
+    // weight product starts from registers with no select in front.
+    reg [DM_CSW_WW-1:0] spatial_s10;
+
     always @(posedge clk) begin
-        far_s9  <= far_s8;
-        far_s10 <= far_s9;
+        far_s9      <= far_s8;
+        spatial_s10 <= far_s9 ? {DM_CSW_WW{1'b0}} : spatial_s9;
     end
 
-    // WEIGHT
-    wire [ RANGE_W-1:0] range_pick_s10 = far_s10 ? {RANGE_W{1'b0}} : range_weight_s10;
-    wire [WEIGHT_W-1:0] product_s10 = spatial_s10 * range_pick_s10;
-
+    wire [WEIGHT_W-1:0] product_s10 = spatial_s10 * range_weight_s10;
     wire [WEIGHT_W-1:0] weight_s10;
 
     generate
         if (CENTER != 0) begin : g_center
             // The center weight is at least one, so the weight sum is never zero.
-            wire none_s10 = (spatial_s10 == {DM_CSW_WW{1'b0}}) || (range_pick_s10 == {RANGE_W{1'b0}});
+            wire none_s10 = (spatial_s10 == {DM_CSW_WW{1'b0}}) || (range_weight_s10 == {RANGE_W{1'b0}});
 
             assign weight_s10 = none_s10 ? WEIGHT_ONE : product_s10;
         end else begin : g_plain
