@@ -5,11 +5,13 @@ cd "$(dirname "$0")/../.."
 
 seed_name=${1:?seed name}
 count=${2:-30}
+# Files drawn from, all units by default
+files=${3:-rtl/units/*.v}
 table=dv/mutants/mutants.tsv
 work=build/mutants
 mkdir -p "$work"
 
-python3 dv/mutants/mutant_ops.py rtl/units/*.v > "$work/candidates.tsv"
+python3 dv/mutants/mutant_ops.py $files > "$work/candidates.tsv"
 seed_file="$work/seed.$seed_name"
 head -c 65536 < <(yes "$seed_name") > "$seed_file"
 

@@ -39,6 +39,12 @@ UNIT_TESTS = {
     "stn_regs": "stats_first_frame",
     "stn_ingress": "short_line",
     "stn_tnr": "multi_frame_motion",
+    "stn_dm_ring": "unit/dm_ring",
+    "stn_dm_green": "unit/dm_color",
+    "stn_dm_rb": "unit/dm_color",
+    "stn_dm_chroma": "unit/dm_chroma",
+    "stn_dm_out": "unit/dm_chroma",
+    "stn_dm_regs": "dm_illegal_geometry_twice",
 }
 
 
