@@ -192,7 +192,7 @@ module tb_dm_ring #(
     longint cycle = 0;
     longint last_progress = 0;
     int watchdog = 20000;
-    int up_lat = 12;                         // unstalled upstream, row start to its first write, clocks - 1
+    longint up_lat = 12;                         // unstalled upstream, row start to its first write, clocks - 1
     bit run_done = 1'b0;
 
     // producer side
