@@ -156,6 +156,22 @@ leaves room for the other stages.
 
 Frames that miss either limit are processed bit-exact at a lower rate.
 
+Pipeline latency
+~~~~~~~~~~~~~~~~
+
+============================== =========== =========== ==================================================
+Step                           P = 4       P = 2       From, to
+============================== =========== =========== ==================================================
+ring read                      2           2           ``ring_issue`` to ``ring_valid``
+``stn_dm_green``               7           7           ``ring_valid`` to ``green_valid``
+``stn_dm_rb``                  7           7           ``ring_valid`` to ``rb_valid``
+``stn_dm_chroma``              30          31          ``ring_issue`` to the output FIFO write, unstalled
+row ready                      3           3           a row's last write to the first read that uses it
+============================== =========== =========== ==================================================
+
+Every step has a fixed latency except the chroma filter's window, which waits
+for credits. The line delay at the ports is given in Line delay below.
+
 Row flow
 --------
 
@@ -274,9 +290,12 @@ it closes only when ``stn_dm_out`` has sent the frame's last beat
 (``out_frame_done``).
 
 The start of frame follows ``stn_top``: ``ing_sof_req`` rises when a frame's
-first beat waits at the head of the ingress, the snapshot is taken in the next
-cycle, and ``regs_sof_ack`` answers with ``regs_sof_drop`` (illegal geometry)
-or with ``regs_sof_ctx`` once a context is free. Statistics are counted per
+first beat waits at the head of the ingress, the snapshot is taken at the next
+clock edge, and ``regs_sof_ack`` answers with ``regs_sof_drop`` (illegal
+geometry) two clocks after the request, or with ``regs_sof_ctx`` once a context
+is free, three clocks after the request at the earliest. A context closes at
+the clock edge that ends the cycle of ``out_frame_done``, and a flagged row
+reported in that cycle still counts for the closing frame. Statistics are counted per
 context and latched with FRAME_STATUS when the context closes.
 
 Unit interfaces
@@ -313,9 +332,11 @@ ring_ready         out   1                 with EXT_ALLOC = 0, low at a row's fi
                                            no row is free; else always high
 src_data           in    P·PW
 src_ctx            in    1                 frame context of the row
-src_sof            in    1                 first beat of a frame
+src_sof            in    1                 first beat of a frame (not used: a frame's rows are
+                                           counted from the height of its context)
 src_eol            in    1                 last beat of a row
-src_flag           in    1                 with ``src_eol``: the row is flagged
+src_flag           in    1                 with ``src_eol``: the row is flagged; the row's
+                                           context bit is taken with it
 src_alloc          in    1                 pulse, the producer has started a row (EXT_ALLOC = 1)
 ring_free          out   1                 level, a row can be allocated this cycle
 dst_free           in    1                 level, the consumer's next ring has a free row
@@ -338,8 +359,9 @@ ring_odd           out   1                 the center row r is odd
 stn_dm_green, stn_dm_rb, stn_dm_chroma
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each takes ``regs_cfg`` and the ``ring_*`` window of its input ring and has a
-fixed latency from ``ring_valid`` to its output, except that the chroma filter
+Each takes ``regs_cfg`` and the ``ring_*`` window of its input ring (the chroma
+filter takes no ``ring_odd``) and has a fixed latency from ``ring_valid`` to its
+output, except that the chroma filter
 may hold up to two window beats while it waits for the beats to their right.
 Its outputs are ``<unit>_valid``, ``<unit>_data``, ``<unit>_ctx``,
 ``<unit>_sof``, ``<unit>_eol``, ``<unit>_eof`` and ``<unit>_flag`` (with
@@ -371,9 +393,10 @@ out_credit         out   1                 a beat may be read
 chroma_*           in    —                 filtered beats, never refused
 m_axis_*           out   —                 output stream, ``tuser`` and ``tlast`` low while
                                            ``tvalid`` is low
-out_frame_done     out   1                 pulse, the frame's last beat was accepted
+out_frame_done     out   1                 pulse in the cycle the frame's last beat is accepted
 out_done_ctx       out   1                 with ``out_frame_done``
-out_row_flag       out   1                 pulse, the last beat of a flagged row was accepted
+out_row_flag       out   1                 pulse in the cycle the last beat of a flagged row is
+                                           accepted
 out_flag_ctx       out   1                 with ``out_row_flag``
 ================== ===== ================= ====================================================
 
