@@ -26,6 +26,9 @@ rtl/units/stn_regs.v
 rtl/units/stn_regs_lut.v
 rtl/units/stn_snr.v
 rtl/units/stn_snr_delay.v
+rtl/units/stn_snr_norm.v
+rtl/units/stn_snr_pixel.v
+rtl/units/stn_snr_tap.v
 rtl/units/stn_snr_tree.v
 rtl/units/stn_wr.v
 rtl/units/stn_wr_badmap.v
