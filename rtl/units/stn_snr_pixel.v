@@ -27,13 +27,6 @@ module stn_snr_pixel (
     localparam TOP_SUM_W = PIECE_TOP_W + TREE_LEVELS;
     localparam BOTTOM_SUM_W = PIECE_BOTTOM_W + TREE_LEVELS;
     localparam SIGMA_SHIFT = 8;
-    localparam TAP_SIDE = 5;
-    localparam TAP_ROWS = TAPS / TAP_SIDE;
-    localparam SCALE_W = 3;  // msb(sigma) - 4, as msb is 4 to 11
-    localparam ROUND_W = 1 << SCALE_W;
-
-    localparam [MSB_W-1:0] SCALE_BASE = 4;
-    localparam [ROUND_W-1:0] ROUND_ONE = 1;
 
     localparam [PIX_W-1:0] SIGMA_FLOOR = SIGMA_MIN;
 
@@ -78,40 +71,6 @@ module stn_snr_pixel (
         .msb(sigma_msb_s6)
     );
 
-    // The ratio shifts by msb + 3, with msb from 4 to 11, so only msb - 4 is kept.
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [MSB_W-1:0] sigma_scale_s6 = sigma_msb_s6 - SCALE_BASE;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // SCALE COPIES
-    // Each row of five taps reads its own registered copy of the scale and of the
-    // rounding bit 2^(msb-4), so neither fans out to all 25 taps. keep stops
-    // synthesis from joining the copies.
-    wire [TAP_ROWS*SCALE_W-1:0] row_scale_s8;
-    wire [TAP_ROWS*ROUND_W-1:0] row_round_s8;
-
-    genvar row;
-
-    generate
-        for (row = 0; row < TAP_ROWS; row = row + 1) begin : g_row
-            (* keep *)
-            reg [SCALE_W-1:0] scale_s7;
-            (* keep *)
-            reg [SCALE_W-1:0] scale_s8;
-            (* keep *)
-            reg [ROUND_W-1:0] round_s8;
-
-            always @(posedge clk) begin
-                scale_s7 <= sigma_scale_s6[SCALE_W-1:0];
-                scale_s8 <= scale_s7;
-                round_s8 <= ROUND_ONE << scale_s7;
-            end
-
-            assign row_scale_s8[row*SCALE_W+:SCALE_W] = scale_s8;
-            assign row_round_s8[row*ROUND_W+:ROUND_W] = round_s8;
-        end
-    endgenerate
-
     // TAPS
     wire [TAPS*WEIGHT_W-1:0] weights_s12;
     wire [TAPS*PIECE_TOP_W-1:0] tops_s13;
@@ -127,8 +86,7 @@ module stn_snr_pixel (
                 .tap_s1          (taps_s1[tap*PIX_W+:PIX_W]),
                 .tap_s12         (taps_s12[tap*PIX_W+:PIX_W]),
                 .rcp_s6          (sigma_rcp_s6),
-                .scale_s8        (row_scale_s8[(tap/TAP_SIDE)*SCALE_W+:SCALE_W]),
-                .round_s8        (row_round_s8[(tap/TAP_SIDE)*ROUND_W+:ROUND_W]),
+                .msb_s6          (sigma_msb_s6),
                 .range_s9        (range_s9),
                 .range_top_s11   (range_top_s11),
                 .spatial_s11     (spatial_s11[tap*SPATIAL_WW+:SPATIAL_WW]),

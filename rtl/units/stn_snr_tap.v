@@ -5,8 +5,7 @@ module stn_snr_tap (
     tap_s1,
     tap_s12,
     rcp_s6,
-    scale_s8,
-    round_s8,
+    msb_s6,
     range_s9,
     range_top_s11,
     spatial_s11,
@@ -26,14 +25,6 @@ module stn_snr_tap (
     localparam PIECE_TOP_W = WEIGHT_TOP_W + PIX_W;
     localparam PIECE_BOTTOM_W = WEIGHT_SPLIT + PIX_W;
     localparam RANGE_SHIFT = 4;
-    localparam SCALE_W = 3;  // msb(sigma) - 4
-    localparam ROUND_W = 1 << SCALE_W;
-    localparam DR_SPLIT = RCP_OUT_W / 2;  // d * r as d * r[17:9] and d * r[8:0]
-    localparam DR_HIGH_W = PIX_W + RCP_OUT_W - DR_SPLIT;
-    localparam DR_LOW_W = PIX_W + DR_SPLIT;
-    localparam DR_DROP = 6;  // bits below the least rounding bit
-    localparam DR_KEEP_W = DR_LOW_W - DR_DROP;
-    localparam DR_SUM_W = DR_HIGH_W + DR_SPLIT - DR_DROP;  // floor(d * r / 64) + 2^(msb - 4)
 
     // STAGES (clocks after the filter input)
     localparam S_DIST = 2;
@@ -47,8 +38,7 @@ module stn_snr_tap (
     input wire [PIX_W-1:0] tap_s1;
     input wire [PIX_W-1:0] tap_s12;
     input wire [RCP_OUT_W-1:0] rcp_s6;
-    input wire [SCALE_W-1:0] scale_s8;
-    input wire [ROUND_W-1:0] round_s8;
+    input wire [MSB_W-1:0] msb_s6;
     input wire [RANGE_N*RANGE_WW-1:0] range_s9;
     input wire [RANGE_W-1:0] range_top_s11;  // 16 * RANGE[16]
     input wire [SPATIAL_WW-1:0] spatial_s11;
@@ -74,43 +64,32 @@ module stn_snr_tap (
         .data_out(dist_s7)
     );
 
-    // RATIO
-    // Each tap multiplies its own registered copy of the reciprocal, so the
-    // reciprocal fans out to no more than one product. keep stops synthesis from
-    // joining the copies of a lane where the taps are flattened.
+    // SIGMA COPIES
+    // Every tap registers its own copy of the reciprocal and its msb, so neither
+    // drives more than one ratio cell. keep stops synthesis from joining the
+    // copies of a lane where the taps are flattened.
     (* keep *)
     reg [RCP_OUT_W-1:0] rcp_s7;
+    (* keep *)
+    reg [MSB_W-1:0] msb_s7;
 
     always @(posedge clk) begin
         rcp_s7 <= rcp_s6;
+        msb_s7 <= msb_s6;
     end
 
-    // d * r as d * r[17:9] and d * r[8:0], two 12 x 9 products. The low 6 bits of
-    // the second lie below the least rounding bit 2^(msb+2) and below the first,
-    // so floor(d * r / 64) = 8 * d * r[17:9] + floor(d * r[8:0] / 64).
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [ DR_LOW_W-1:0] dr_low_s7 = dist_s7 * rcp_s7[DR_SPLIT-1:0];
-    /* verilator lint_on UNUSEDSIGNAL */
-    reg  [DR_HIGH_W-1:0] dr_high_s8;
-    reg  [DR_KEEP_W-1:0] dr_low_s8;
+    // RATIO
+    wire [RATIO_W-1:0] ratio_s9;
 
-    always @(posedge clk) begin
-        dr_high_s8 <= dist_s7 * rcp_s7[RCP_OUT_W-1:DR_SPLIT];
-        dr_low_s8  <= dr_low_s7[DR_LOW_W-1:DR_DROP];
-    end
+    stn_ratio u_ratio (
+        .clk(clk),
+        .d  (dist_s7),
+        .rcp(rcp_s7),
+        .msb(msb_s7),
+        .v  (ratio_s9)
+    );
 
-    // (d * r + 2^(msb+2)) >> (msb+3) = (floor(d * r / 64) + 2^s) >> (s+1) with
-    // s = msb - 4. The ratio is below 2^22, so the sum never wraps.
-    wire [DR_SUM_W-1:0] dr_sum_s8 = {dr_high_s8, {(DR_SPLIT - DR_DROP) {1'b0}}} +
-        {{(DR_SUM_W - DR_KEEP_W) {1'b0}}, dr_low_s8} + {{(DR_SUM_W - ROUND_W) {1'b0}}, round_s8};
-    wire [DR_SUM_W-1:0] ratio_s8 = (dr_sum_s8 >> 1) >> scale_s8;
-    reg [RATIO_INDEX_W-1:0] ratio_s9;
-    reg saturated_s9;
-
-    always @(posedge clk) begin
-        ratio_s9     <= ratio_s8[RATIO_INDEX_W-1:0];
-        saturated_s9 <= |ratio_s8[DR_SUM_W-1:RATIO_INDEX_W];
-    end
+    wire saturated_s9 = |ratio_s9[RATIO_W-1:RATIO_INDEX_W];
 
     // RANGE WEIGHT
     // The table is read at the low 12 bits of any ratio, and its value is
@@ -125,7 +104,7 @@ module stn_snr_tap (
     ) u_range (
         .clk     (clk),
         .table_in(range_s9),
-        .index   (ratio_s9),
+        .index   (ratio_s9[RATIO_INDEX_W-1:0]),
         .value   (range_weight_s11)
     );
 

@@ -2,6 +2,7 @@
 rtl/common/stn_rcp_rom.v
 rtl/common/stn_recip.v
 rtl/common/stn_lut_interp.v
+rtl/common/stn_ratio.v
 rtl/units/stn_snr_delay.v
 rtl/units/stn_snr_tree.v
 rtl/units/stn_snr_tap.v
