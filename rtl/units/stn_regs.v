@@ -456,11 +456,33 @@ module stn_regs #(
     reg [SSUM_W-1:0] sad_sum_acc[0:NUM_CTX-1];
     reg [ERR_WRITE:0] fst_acc[0:NUM_CTX-1];
 
-    reg close_ptr;
-    reg div_busy;
-    wire close_fire = ctx_busy[close_ptr] && tnr_seen[close_ptr] && wr_seen[close_ptr] && !div_busy;
+    // SAD INPUT STAGE
+    // The best SAD is registered with its context decoded before it reaches the
+    // sums, because the path from the motion search into the 37-bit adder had no
+    // margin left. A close waits while a SAD of its context is still in this stage.
+    reg [NUM_CTX-1:0] sad_hit_q;
+    reg [SAD_W-1:0] sad_value_q;
 
     integer c;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            sad_hit_q   <= {NUM_CTX{1'b0}};
+            sad_value_q <= {SAD_W{1'b0}};
+        end else begin
+            for (c = 0; c < NUM_CTX; c = c + 1) begin
+                sad_hit_q[c] <= me_sad_valid && (me_sad_ctx == c[0]);
+            end
+            if (me_sad_valid) begin
+                sad_value_q <= me_sad_value;
+            end
+        end
+    end
+
+    reg close_ptr;
+    reg div_busy;
+    wire close_fire = ctx_busy[close_ptr] && tnr_seen[close_ptr] && wr_seen[close_ptr] && !div_busy &&
+        !sad_hit_q[close_ptr];
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -496,9 +518,9 @@ module stn_regs #(
                     if (tnr_fb_valid && (tnr_fb_ctx == c[0])) begin
                         fb_acc[c] <= fb_acc[c] + {{(FB_W - FB_CNT_W) {1'b0}}, tnr_fb_count};
                     end
-                    if (me_sad_valid && (me_sad_ctx == c[0])) begin
+                    if (sad_hit_q[c]) begin
                         sad_cnt_acc[c] <= sad_cnt_acc[c] + 1'b1;
-                        sad_sum_acc[c] <= sad_sum_acc[c] + {{(SSUM_W - SAD_W) {1'b0}}, me_sad_value};
+                        sad_sum_acc[c] <= sad_sum_acc[c] + {{(SSUM_W - SAD_W) {1'b0}}, sad_value_q};
                     end
                     if (ing_err_ctx == c[0]) begin
                         fst_acc[c][ERR_EARLY_SOF:ERR_SHORT_LINE] <= fst_acc[c][ERR_EARLY_SOF:ERR_SHORT_LINE] | ing_err;
