@@ -36,8 +36,11 @@ PNR_P_ppc2      := PIXELS_PER_CLOCK=2
 PNR_P_ppc2_w512 := PIXELS_PER_CLOCK=2 MAX_WIDTH=512
 PNR_P_units     :=
 PNR_PARAMS      ?= $(PNR_P_$(PNR_LAYOUT))
-# Units kept whole through synthesis and layout, for the unit-by-unit equivalence proof
-PNR_K_units     := stn_regs stn_ingress stn_band stn_me stn_snr stn_tnr stn_wr stn_refrd
+# Units kept whole through synthesis and layout, for the unit-by-unit equivalence proof. The
+# pieces of stn_snr are kept too and come first, as each is proved before the module that
+# holds it.
+SNR_PIECES      := stn_snr_tap stn_snr_norm stn_snr_pixel
+PNR_K_units     := $(SNR_PIECES) stn_regs stn_ingress stn_band stn_me stn_snr stn_tnr stn_wr stn_refrd
 PNR_KEEP        ?= $(PNR_K_$(PNR_LAYOUT))
 PNR_CHECKS      ?= pnr-lec-routed pnr-lec-rtl pnr-gls
 PNR_DIR         := $(BUILD)/pnr/$(PNR_LAYOUT)
@@ -123,8 +126,13 @@ syn-build:
 	@$(PYTHON) tools/syn_report.py $(BUILD)/syn-$(SYN_BUILD)
 
 # syn-units, lec-units: the default build synthesized with its units kept whole, then each unit
-# and the logic around them proved on their own, for netlists too large for one proof
-LEC_UNITS ?= stn_regs stn_ingress stn_band stn_me stn_snr stn_tnr stn_wr stn_refrd
+# and the logic around them proved on their own, for netlists too large for one proof. Modules
+# are proved in the order of LEC_UNITS, each with the kept modules of LEC_BOXES_<module> as boxes,
+# so a module is listed after the modules it holds. A module written in variants, one for each
+# place that synthesis built unlike the others, is proved variant by variant.
+LEC_UNITS ?= $(PNR_K_units)
+LEC_BOXES_stn_snr_pixel := stn_snr_tap stn_snr_norm
+LEC_BOXES_stn_snr       := stn_snr_pixel
 LEC_UNITS_NETLIST ?= $(BUILD)/syn-units/stn_top.v
 LEC_UNITS_NAME    ?= units
 
@@ -136,10 +144,9 @@ syn-units:
 	@$(PYTHON) tools/syn_report.py $(BUILD)/syn-units
 
 lec-units:
-	@failed=""; for unit in $(LEC_UNITS); do \
-	  $(PYTHON) tools/lec.py $(LEC_UNITS_NETLIST) --name $(LEC_UNITS_NAME)/$$unit --top $$unit --mode $(LEC_MODE) --wall $(LEC_WALL) \
-	    || failed="$$failed $$unit"; \
-	done; \
+	@failed=""; \
+	$(foreach unit,$(LEC_UNITS),$(PYTHON) tools/lec.py $(LEC_UNITS_NETLIST) --name $(LEC_UNITS_NAME)/$(unit) --top $(unit) \
+	  $(foreach box,$(LEC_BOXES_$(unit)),--box $(box)) --mode $(LEC_MODE) --wall $(LEC_WALL) || failed="$$failed $(unit)";) \
 	$(PYTHON) tools/lec.py $(LEC_UNITS_NETLIST) --name $(LEC_UNITS_NAME)/stn_top --units-as-boxes --mode $(LEC_MODE) --wall $(LEC_WALL) \
 	  || failed="$$failed stn_top"; \
 	if [ -n "$$failed" ]; then echo "lec-units: not proved:$$failed"; exit 1; fi

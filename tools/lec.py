@@ -93,55 +93,41 @@ def check_ports(reference, netlist, top):
     return golden, problems
 
 
-def only_module(source, target, top):
-    """Copy one module of a netlist, for a check with the modules below it as boxes"""
+def only_module(source, target, top, rename=None, boxes=()):
+    """Copy one module of a netlist, for a check with the modules below it as boxes. The
+    module can be written under another name, and instances of variants of a box (box$N) are
+    written as the box itself, each variant having been proved equal to its RTL on its own."""
     with open(source) as handle:
         text = handle.read()
-    match = re.search(r"^module\s+%s\b.*?^endmodule\b" % re.escape(top), text, flags=re.S | re.M)
+    match = re.search(r"^module\s+%s(?=[\s(]).*?^endmodule\b" % re.escape(top), text, flags=re.S | re.M)
     if not match:
         raise SystemExit("module %s is not in %s" % (top, source))
+    module = match.group(0)
+    if rename:
+        module = re.sub(r"^module\s+%s" % re.escape(top), "module " + rename, module, count=1)
+    for box in boxes:
+        module = re.sub(r"(?m)^(\s*)%s\$\d+(?=\s)" % re.escape(box), r"\g<1>" + box, module)
     with open(target, "w") as handle:
-        handle.write(match.group(0) + "\n")
+        handle.write(module + "\n")
 
 
-# MAIN
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("netlist", help="synthesized or routed netlist of stn_top")
-    parser.add_argument("--name", default="default", help="folder under build/lec")
-    parser.add_argument("--param", action="append", default=[], help="build parameter NAME=VALUE")
-    parser.add_argument("--stages", help="stages folder of the synthesis run that made the netlist")
-    parser.add_argument("--top", default=TOP, help="module compared, stn_top or a unit kept whole")
-    parser.add_argument("--units-as-boxes", action="store_true",
-                        help="compare only the logic around the units, which stay boxes on both sides")
-    parser.add_argument("--mode", choices=["replace", "reset"], default="replace",
-                        help="replace: from any power-up state; reset: both designs from rst_n low for a clock")
-    parser.add_argument("--golden-netlist",
-                        help="take the reference from this netlist of the same build instead of the RTL")
-    parser.add_argument("--wall", type=int, default=5400, help="time budget of the check, seconds")
-    parser.add_argument("--threads", type=int, default=os.cpu_count() or 1)
-    args = parser.parse_args()
+def variants(source, top):
+    """Modules of the netlist that synthesis wrote for the module top: top itself and top$N"""
+    with open(source) as handle:
+        names = re.findall(r"^module\s+(%s(?:\$\d+)?)(?=[\s(])" % re.escape(top), handle.read(), flags=re.M)
+    return sorted(set(names), key=lambda name: (len(name), name))
 
-    netlist = os.path.realpath(args.netlist)
-    if not os.path.isfile(netlist):
-        raise SystemExit("no netlist at %s" % args.netlist)
-    if args.golden_netlist:
-        args.golden_netlist = os.path.realpath(args.golden_netlist)
-        if not os.path.isfile(args.golden_netlist):
-            raise SystemExit("no netlist at %s" % args.golden_netlist)
-    for name in CELL_LIBS + MACRO_LIBS:
-        if not os.path.isfile(os.path.join(LIB_DIR, name)):
-            raise SystemExit("library %s is missing" % os.path.join(LIB_DIR, name))
 
-    # The checker refuses paths through symbolic links and inputs in its own folder
-    work = os.path.realpath(os.path.join(ROOT, "build", "lec", args.name))
+def prove(args, netlist, work, module):
+    """One job in the folder work: the module of the netlist against args.top of the reference"""
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(os.path.join(work, "in"))
     os.chdir(work)
 
     # Reference at the same build parameters, macros as boxes
     params = [word for pair in args.param for word in ("-G", pair)]
-    boxed = MACROS + (UNITS if args.units_as_boxes else [])
+    kept = (UNITS if args.units_as_boxes else []) + args.box
+    boxed = MACROS + kept
     boxes = [word for macro in boxed for word in ("--blackbox", macro)]
     if args.golden_netlist:
         # A netlist as the reference (a routed netlist against its synthesized one), its cells
@@ -165,8 +151,8 @@ def main():
 
     # Netlist without taps, fillers and decaps; ports as the RTL has them
     dropped = clean_netlist(netlist, "in/net.v")
-    if args.units_as_boxes:
-        only_module("in/net.v", "in/net.v", args.top)
+    if kept or module != args.top:
+        only_module("in/net.v", "in/net.v", module, rename=args.top, boxes=kept)
     golden_ports, problems = check_ports("in/ref.v", "in/net.v", args.top)
     if problems:
         for problem in problems:
@@ -180,7 +166,7 @@ def main():
     # The macros come from their Liberty models in both designs, as pin-level boxes. A box
     # file that also defines them is refused, so it is read only where the units are boxes
     # and the macros' Liberty files are left out.
-    if args.units_as_boxes:
+    if kept:
         libraries = [os.path.join(LIB_DIR, name) for name in CELL_LIBS]
         inputs = "  - ['in/ref.v', 'in/ref.v.boxes']\n  - ['in/net.v', 'in/ref.v.boxes']\n"
     else:
@@ -221,7 +207,8 @@ def main():
                 counts = {}
     lines = ["netlist            %s" % netlist,
              "reference          %s" % (args.golden_netlist or "RTL"),
-             "module             %s%s" % (args.top, ", units as boxes" if args.units_as_boxes else ""),
+             "module             %s%s%s" % (args.top, "" if module == args.top else " (netlist: %s)" % module,
+                                            ", boxes: " + " ".join(kept) if kept else ""),
              "parameters         %s" % (" ".join(args.param) or "default build"),
              "mode               %s" % args.mode,
              "hints              %s" % (args.stages or "none"),
@@ -239,10 +226,71 @@ def main():
     print("\n".join(lines))
     if code != 0:
         print("FAIL: equivalence not proved, see %s" % os.path.join(work, "check.log"))
-        return 1
+        return 1, seconds, code
     print("PASS: the netlist is equivalent to the %s" % ("reference netlist" if args.golden_netlist else "RTL"))
-    return 0
+    return 0, seconds, code
 
+
+# MAIN
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("netlist", help="synthesized or routed netlist of stn_top")
+    parser.add_argument("--name", default="default", help="folder under build/lec")
+    parser.add_argument("--param", action="append", default=[], help="build parameter NAME=VALUE")
+    parser.add_argument("--stages", help="stages folder of the synthesis run that made the netlist")
+    parser.add_argument("--top", default=TOP, help="module compared, stn_top or a unit kept whole")
+    parser.add_argument("--units-as-boxes", action="store_true",
+                        help="compare only the logic around the units, which stay boxes on both sides")
+    parser.add_argument("--box", action="append", default=[],
+                        help="a module kept whole below --top, compared as a box on both sides (repeatable)")
+    parser.add_argument("--mode", choices=["replace", "reset"], default="replace",
+                        help="replace: from any power-up state; reset: both designs from rst_n low for a clock")
+    parser.add_argument("--golden-netlist",
+                        help="take the reference from this netlist of the same build instead of the RTL")
+    parser.add_argument("--wall", type=int, default=5400, help="time budget of the check, seconds")
+    parser.add_argument("--threads", type=int, default=os.cpu_count() or 1)
+    args = parser.parse_args()
+
+    netlist = os.path.realpath(args.netlist)
+    if not os.path.isfile(netlist):
+        raise SystemExit("no netlist at %s" % args.netlist)
+    if args.golden_netlist:
+        args.golden_netlist = os.path.realpath(args.golden_netlist)
+        if not os.path.isfile(args.golden_netlist):
+            raise SystemExit("no netlist at %s" % args.golden_netlist)
+    for name in CELL_LIBS + MACRO_LIBS:
+        if not os.path.isfile(os.path.join(LIB_DIR, name)):
+            raise SystemExit("library %s is missing" % os.path.join(LIB_DIR, name))
+
+    # The checker refuses paths through symbolic links and inputs in its own folder
+    work = os.path.realpath(os.path.join(ROOT, "build", "lec", args.name))
+    if args.golden_netlist or args.top == TOP:
+        return prove(args, netlist, work, args.top)[0]
+
+    # A module kept in place can be written in variants, one for each place that came out unlike
+    # (top, top$1, ..). Each variant is proved against the RTL module in a folder of its own.
+    names = variants(netlist, args.top)
+    if not names:
+        raise SystemExit("module %s is not in %s" % (args.top, netlist))
+    if names == [args.top]:
+        return prove(args, netlist, work, args.top)[0]
+    shutil.rmtree(work, ignore_errors=True)
+    results = []
+    for name in names:
+        folder = os.path.join(work, name.replace("$", "_v"))
+        results.append((name,) + prove(args, netlist, folder, name))
+    lines = ["%-24s %-9s %6.0f s  exit %s" % (name, "proved" if failed == 0 else "FAILED", seconds,
+                                            "time-out" if code is None else code)
+             for name, failed, seconds, code in results]
+    with open(os.path.join(work, "summary.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    failed = [name for name, result, _, _ in results if result != 0]
+    if failed:
+        print("FAIL: %d of %d variants of %s not proved" % (len(failed), len(names), args.top))
+        return 1
+    print("PASS: all %d variants of %s are equivalent to the RTL" % (len(names), args.top))
+    return 0
 
 if __name__ == "__main__":
     sys.exit(main())
