@@ -11,18 +11,42 @@ We register the window once on entry and delay one copy of it to the product
 stage, because the P lanes share most of its columns. The distances, ratios and
 weights are per tap and live in the lanes.
 
+The filter is split into modules that synthesis keeps whole, so that each can
+be proved against its RTL on its own:
+
+================== ===========================================================
+Module             Contents
+================== ===========================================================
+``stn_snr``        valid chain, sideband delay, window register and its delay,
+                   the context fields, SPATIAL_W per lane, P lanes, output pad
+``stn_snr_pixel``  one lane: NOISE interpolation, clamp and sigma reciprocal,
+                   25 taps, the three adder trees (``stn_snr_tree``) and the
+                   normalization
+``stn_snr_tap``    one tap: distance, copies of the reciprocal and msb, the
+                   ratio (``stn_ratio``), range weight, ``w`` and the two
+                   pieces of ``w·t``
+``stn_snr_norm``   ST from the piece sums, the SW reciprocal, ST·RCP, the
+                   rounded shift and the output select
+================== ===========================================================
+
+A lane and a tap have no parameters. Every port is a slice of the window or a
+registered field, so one RTL module serves all their places, and each piece
+is proved against it on its own (see the verification plan, section Gate
+level and equivalence).
+
 A value that many products of a stage read is registered once more near them,
 one copy per group of readers, so that no register drives the multipliers of a
-whole lane: the sigma reciprocal is copied for every tap, the ratio's scale and
-rounding bit for every row of five taps, and SPATIAL_W for every lane. The
-copies carry the ``keep`` attribute, because synthesis otherwise joins
-registers that always hold the same value.
+whole lane: the sigma reciprocal and its msb are copied for every tap, and
+SPATIAL_W for every lane. The copies carry the ``keep`` attribute, because
+synthesis otherwise joins registers that always hold the same value in a flat
+build.
 
-The context bit of every beat travels down the pipeline with it. Each field
-(NOISE, RANGE, SPATIAL_W and SPATIAL_EN) is picked from the two contexts with
-the bit of the beat one stage before the field is used, and the pick is
-registered. The select and its fan-out then stay out of the multiply stages.
-SPATIAL_W is picked and registered in each lane.
+The context bit of every beat is read from the sideband delay line, which
+carries the beat's sideband down the pipeline. Each field (NOISE, RANGE,
+SPATIAL_W and SPATIAL_EN) is picked from the two contexts with the bit of the
+beat one stage before the field is used, and the pick is registered. The
+select and its fan-out then stay out of the multiply stages. SPATIAL_W is
+picked and registered in each lane.
 A frame's context is not reloaded while its beats are in flight, so beats of
 two frames can follow each other with no gap.
 
@@ -50,9 +74,8 @@ Pipeline
 --------
 
 Stage n is the logic that loads the registers n clocks after the input. The
-cell latencies (LUT_LAT 2, RECIP_LAT 3) set the stage numbers below, and the
-RTL derives them from the include file. The ratio does not use ``stn_ratio``:
-its product has stages of its own here.
+cell latencies (LUT_LAT 2, RECIP_LAT 3, RATIO_LAT 2) set the stage numbers
+below, and the RTL derives them from the include file.
 
 ====== ==================================================================
 Stage  Work
@@ -62,11 +85,11 @@ Stage  Work
 3      NOISE interpolation gives the raw sigma
 4–6    sigma clamped to 16 on its way into the reciprocal (normalize,
        table, interpolate)
-7      reciprocal copied for every tap; msb − 4 and 2^(msb−4) for every
-       row of five taps
-8      ``d·r[17:9]`` and ``d·r[8:0]``
-9      ratio: the two products and the rounding bit added, shifted,
-       saturation flag
+7      reciprocal and msb copied for every tap
+8      ``stn_ratio`` first stage: ``d·r[17:9]``, ``d·r[8:0]``, msb − 4 and
+       2^(msb−4)
+9      ``stn_ratio`` second stage: the two products and the rounding bit
+       added and shifted
 10–11  RANGE knot select and interpolation, saturation flag carried along
 12     range weight or 16·RANGE[16], times SPATIAL_W (w, 20 bits)
 13     ``w[19:10]·t`` and ``w[9:0]·t``, first level of the SW tree
@@ -89,9 +112,9 @@ The ratio ``(d·r + 2^(e+2)) >> (e+3)``, e = msb(sigma), is computed as
 ``(floor(d·r / 64) + 2^s) >> (s+1)`` with s = e − 4. The clamp keeps e at 4
 or more and a 12-bit sigma keeps it at 11 or less, so s has 3 bits, and
 ``floor(d·r / 64) = 8·d·r[17:9] + floor(d·r[8:0] / 64)``: the low 6 bits of
-the second product are dropped. Stage 9 keeps the ratio's low 12 bits for the
-RANGE table and the flag of a ratio of 4096 or more. The ratio is below 2^22,
-so the 24-bit sum never wraps.
+the second product are dropped. The RANGE table reads the low 12 bits of the
+cell's 23-bit ratio, and the OR of the upper 11 bits is the flag of a ratio of
+4096 or more. The ratio is below 2^22, so the 24-bit sum never wraps.
 
 We give the wide products two stages, narrow products first and their sum
 next. Done in one stage, ``w·t`` and each half of ST·RCP missed 333 MHz at the
@@ -142,6 +165,6 @@ SW reciprocal interpolation      10 x 8    1
 ST[36]·RCP is 18 AND gates. This is 157 multipliers per pixel, 628 per clock
 at P = 4 and 314 at P = 2. The largest flop groups at P = 4 are the delayed
 window (11 x 720 bits), the tap distances (100 x 12 bits over 5 stages), the
-reciprocal copies (100 x 18 bits), the two parts of every ``d·r`` (100 x 36
-bits), the two pieces of every ``w·t`` (100 x 44 bits) and the three adder
+reciprocal and msb copies (100 x 23 bits), the two parts of every ``d·r`` with
+its scale and rounding bit (100 x 47 bits), the two pieces of every ``w·t`` (100 x 44 bits) and the three adder
 trees. No RAM is used.
