@@ -37,10 +37,10 @@ PNR_P_ppc2_w512 := PIXELS_PER_CLOCK=2 MAX_WIDTH=512
 PNR_P_units     :=
 PNR_PARAMS      ?= $(PNR_P_$(PNR_LAYOUT))
 # Units kept whole through synthesis and layout, for the unit-by-unit equivalence proof. The
-# pieces of stn_snr are kept too and come first, as each is proved before the module that
-# holds it.
-SNR_PIECES      := stn_snr_tap stn_snr_norm stn_snr_pixel
-PNR_K_units     := $(SNR_PIECES) stn_regs stn_ingress stn_band stn_me stn_snr stn_tnr stn_wr stn_refrd
+# pieces of stn_snr and the lanes of stn_tnr are kept too and come first, as each is proved
+# before the module that holds it.
+UNIT_PIECES     := stn_snr_tap stn_snr_norm stn_snr_pixel stn_tnr_lane
+PNR_K_units     := $(UNIT_PIECES) stn_regs stn_ingress stn_band stn_me stn_snr stn_tnr stn_wr stn_refrd
 PNR_KEEP        ?= $(PNR_K_$(PNR_LAYOUT))
 PNR_CHECKS      ?= pnr-lec-routed pnr-lec-rtl pnr-gls
 PNR_DIR         := $(BUILD)/pnr/$(PNR_LAYOUT)
@@ -133,6 +133,7 @@ syn-build:
 LEC_UNITS ?= $(PNR_K_units)
 LEC_BOXES_stn_snr_pixel := stn_snr_tap stn_snr_norm
 LEC_BOXES_stn_snr       := stn_snr_pixel
+LEC_BOXES_stn_tnr       := stn_tnr_lane
 LEC_UNITS_NETLIST ?= $(BUILD)/syn-units/stn_top.v
 LEC_UNITS_NAME    ?= units
 
