@@ -21,9 +21,14 @@ def read_results(folder):
 
 
 def read_macros(folder):
+    # With kept modules the report lists every module and then the whole design, so only the
+    # last section is counted
+    lines = (folder / "cells.rpt").read_text().splitlines()
+    if "=== design hierarchy ===" in lines:
+        lines = lines[lines.index("=== design hierarchy ==="):]
     count = 0
     found_total = False
-    for line in (folder / "cells.rpt").read_text().splitlines():
+    for line in lines:
         match = re.match(r"^\s*(\d+)\s+[0-9.]+\s+(\S+)$", line)
         if match and match.group(2).startswith("fakeram"):
             count += int(match.group(1))
