@@ -21,17 +21,20 @@ parameter overrides for synthesis:
 Layout       Parameters                          Use
 ============ =================================== ================================
 units        none, the eight units kept whole    the sign-off layout (the default)
-             through synthesis and layout
+             through synthesis and layout, with
+             the pieces of stn_snr and the
+             lanes of stn_tnr
 default      none (4 pixels per clock, 4096 x    the shipped build, flat
              4096)
 ppc2         PIXELS_PER_CLOCK=2                  reduced build (half the filters)
 ppc2_w512    PIXELS_PER_CLOCK=2 MAX_WIDTH=512    reduced build, not laid out
 ============ =================================== ================================
 
-The whole block is laid out at the default build, 366,722 cells before layout,
-in about 17 minutes on 8 cores. The ``units`` layout is the same build with
-the units of stn_top kept as modules of their own. It is linked with its
-hierarchy (``OPENROAD_HIERARCHICAL``), so its synthesized netlist can be
+The whole block is laid out at the default build, 370,910 cells before layout
+when flat, in 12 to 17 minutes on 8 cores. The ``units`` layout is the same
+build with the units of stn_top kept as modules of their own, and inside them
+the taps, lanes and normalization of stn_snr and the lanes of stn_tnr
+(388,007 cells before layout). It is linked with its hierarchy (``OPENROAD_HIERARCHICAL``), so its synthesized netlist can be
 proved against the RTL unit by unit, which a proof of the whole block does
 not finish (see the verification plan, section Gate level and equivalence).
 
@@ -55,7 +58,8 @@ File                         Contents
 - ``pnr-lec-routed``: the equivalence checker proves the routed netlist equal
   to the synthesized netlist it was laid out from.
 - ``pnr-lec-rtl``: it proves the synthesized netlist equal to the RTL, unit by
-  unit and then the logic around the units for ``units``, whole otherwise.
+  unit from the innermost kept modules up and then the logic around the
+  units for ``units``, whole otherwise.
 - ``pnr-gls``: smoke_small and the X-start check run on the routed netlist.
 
 Settings
@@ -129,35 +133,35 @@ and fails on a missing report, a missing figure or a line it cannot parse.
 Results
 -------
 
-The final layouts of the default build, from the RTL of this release, both
-pass. Slack is after extraction of the routed layout, in ps. Measured by
-``make pnr`` (``PNR_LAYOUT=units``) and ``make pnr PNR_LAYOUT=default``, on
-8 cores shared with other jobs.
+Both layouts of the default build pass. The ``units`` layout is from the RTL
+with the split spatial filter and the registered mean SAD, and the flat
+layout from the RTL before those changes. Slack is after extraction of the
+routed layout, in ps. Measured by ``make pnr`` (``PNR_LAYOUT=units``) and
+``make pnr PNR_LAYOUT=default``, on 8 cores shared with other jobs.
 
 ======================== ============================= =============================
 Figure                   units (sign-off)              default (flat)
 ======================== ============================= =============================
-Cells, without fill      524,498                       519,477
-Hold buffers             66,311                        66,005
+Cells, without fill      540,506                       519,477
+Hold buffers             62,733                        66,005
 Macros                   57                            57
-Cell area                226,390 µm² (macros 159,152)  226,139 µm² (macros 159,152)
-Die                      486,575 µm²                   486,388 µm²
-Utilization              47.1%                         47.1%
+Cell area                228,003 µm² (macros 159,152)  226,139 µm² (macros 159,152)
+Die                      490,538 µm²                   486,388 µm²
+Utilization              47.0%                         47.1%
 Router DRC violations    0                             0
-Unrouted nets            0 of 528,631                  0 of 527,586
+Unrouted nets            0 of 545,770                  0 of 527,586
 Data ports with min and  587 of 587                    587 of 587
 max delays
-WC setup, hold slack     +469.5, +39.5                 +419.9, +52.4
-BC setup, hold slack     +1,484.0, +15.4               +1,383.0, +13.4
+WC setup, hold slack     +359.9, +49.4                 +419.9, +52.4
+BC setup, hold slack     +1,370.0, +11.5               +1,383.0, +13.4
 Failing endpoints        0                             0
-Flow time                17.8 min                      16.8 min
+Flow time                11.5 min                      16.8 min
 ======================== ============================= =============================
 
-The report check of the ``units`` layout first failed on the ports of the
-kept units, which it took for ports of stn_top. It now reads only stn_top's
-own ports, and ``make layout-report`` on the finished layout gave the figures
-above. The sign-off checks were added to ``make pnr`` after these layouts and
-were run on them one by one with their own targets.
+The ``units`` layout ran once through ``make pnr`` from an empty build
+folder, and the report check and every sign-off check passed in that run.
+Its worst setup path at WC is the APB read from ``paddr[5]`` into
+``u_regs/prdata_q``.
 
 The clock tree of the flat layout reaches the registers 626 to 652 ps after
 the clock port, with 25.6 ps of skew. The worst setup path at WC starts at

@@ -742,16 +742,16 @@ every cover property hit:
 =========== ===== ================== ================
 Unit        Files Lines              Branches
 =========== ===== ================== ================
-common      7     189/189 (100 %)    154/154 (100 %)
+common      7     191/191 (100 %)    154/154 (100 %)
 stn_band    7     591/591 (100 %)    253/253 (100 %)
 stn_ingress 1     201/201 (100 %)    81/83 (97.6 %)
 stn_me      5     287/287 (100 %)    88/88 (100 %)
 stn_refrd   3     123/123 (100 %)    61/61 (100 %)
-stn_regs    2     251/255 (98.4 %)   114/118 (96.6 %)
-stn_snr     3     79/79 (100 %)      21/21 (100 %)
+stn_regs    2     260/264 (98.5 %)   118/122 (96.7 %)
+stn_snr     6     70/70 (100 %)      21/21 (100 %)
 stn_tnr     2     51/51 (100 %)      12/12 (100 %)
 stn_wr      3     149/149 (100 %)    76/76 (100 %)
-total       33    1921/1925 (99.8 %) 860/866 (99.3 %)
+total       36    1923/1927 (99.8 %) 864/870 (99.3 %)
 =========== ===== ================== ================
 
 The points never reached are two ingress branches (the granted first beat of
@@ -799,6 +799,16 @@ RTL), and ``make lec-units`` proves each unit on its own and then the logic
 around them with the units as boxes on both sides. This proves that
 netlist, which is a different netlist from that of ``make synth``.
 
+The proof runs bottom-up where a unit is itself too large for one job. The
+tap, normalization and lane modules of stn_snr and the lane of stn_tnr are
+kept whole as well. Each is proved against its RTL module first, then the
+module that holds them is proved with them as boxes on both sides (the taps
+and the normalization in a lane of stn_snr, the lanes in stn_snr and in
+stn_tnr). Synthesis builds each place of a kept module where it stands and
+writes places that come out unlike as variants of the module (the 25 taps
+of a lane are 25 variants). Every variant is proved against the one RTL
+module, so the variants of a box are taken as the box above it.
+
 Gate-level test
 ~~~~~~~~~~~~~~~
 
@@ -827,52 +837,66 @@ if that line is missing or the count is zero.
 Results
 ~~~~~~~
 
-Run on the RTL of this release, default build, on 8 cores shared with layout
-runs. ``make synth`` gives 366,722 cells, and ``make syn-units`` (units kept
-whole) the netlist that the ``units`` layout starts from. The routed netlists
-are those of ``make pnr`` (``units``, the sign-off layout) and
-``make pnr PNR_LAYOUT=default`` (flat).
+Run on the default build, on 8 cores shared with other jobs. The ``units``
+rows come from one run of ``make pnr`` on the RTL with the split spatial
+filter and the registered mean SAD. The synthesized netlist, the flat
+``default`` layout and the flat proof are from the RTL before those changes
+and were not repeated. ``make synth`` now gives 370,910 cells.
 
 =============================== ======================================== ============================
 Check                           Result                                   Measured by
 =============================== ======================================== ============================
-smoke_small, synthesized        passed                                   ``make gls``
 smoke_small, routed ``units``   passed                                   ``make pnr`` (``pnr-gls``)
-smoke_small, routed ``default`` passed                                   ``make pnr``, default layout
-control outputs known after     passed on all three netlists: 2,349      ``make xstart``,
-reset                           cycles checked each, none unknown        ``pnr-gls``
-routed ``units`` against its    proved, 25 s                             ``pnr-lec-routed``
+control outputs known after     passed on the routed ``units`` netlist:  ``make pnr`` (``pnr-gls``)
+reset                           2,349 cycles checked, none unknown
+routed ``units`` against its    proved, 29 s                             ``pnr-lec-routed``
 synthesized netlist
-routed ``default`` against its  proved, 37 s                             ``pnr-lec-routed``
-synthesized netlist
-stn_regs                        proved, 14 s                             ``pnr-lec-rtl``
-stn_ingress                     proved, 4 s                              ``pnr-lec-rtl``
+stn_snr_tap                     25 variants, each proved in 2 to 14 s    ``pnr-lec-rtl``
+stn_snr_norm                    proved, 12 s                             ``pnr-lec-rtl``
+stn_snr_pixel, taps and         proved, 19 s                             ``pnr-lec-rtl``
+normalization as boxes
+stn_snr, lanes as boxes         proved, 9 s                              ``pnr-lec-rtl``
+stn_tnr_lane                    4 variants, each proved in 25 to 27 s    ``pnr-lec-rtl``
+stn_tnr, lanes as boxes         proved, 6 s                              ``pnr-lec-rtl``
+stn_regs                        proved, 13 s                             ``pnr-lec-rtl``
+stn_ingress                     proved, 3 s                              ``pnr-lec-rtl``
 stn_refrd                       proved, 5 s                              ``pnr-lec-rtl``
-stn_wr                          proved, 25 s                             ``pnr-lec-rtl``
-stn_me                          proved, 52 s                             ``pnr-lec-rtl``
-stn_band                        proved, 79 s                             ``pnr-lec-rtl``
-stn_tnr                         proved, 206 s                            ``pnr-lec-rtl``
-stn_snr                         not proved: undecided (exit 2) after     ``pnr-lec-rtl``
-                                2,540 s, 803 registers without a partner
+stn_wr                          proved, 23 s                             ``pnr-lec-rtl``
+stn_me                          proved, 47 s                             ``pnr-lec-rtl``
+stn_band                        proved, 73 s                             ``pnr-lec-rtl``
 logic around the units          proved, 1 s                              ``pnr-lec-rtl``
+smoke_small, synthesized and    passed (earlier RTL)                     ``make gls``, ``make pnr``,
+routed ``default``                                                       default layout
+control outputs known after     passed on both, 2,349 cycles checked     ``make xstart``, ``make pnr``,
+reset, same two netlists        each (earlier RTL)                       default layout
+routed ``default`` against its  proved, 37 s (earlier RTL)               ``pnr-lec-routed``
+synthesized netlist
 whole flat synthesized netlist  not proved: undecided (exit 2) after     ``make lec``
-                                3,293 s (on the RTL before this
-                                release's last changes)
+                                3,293 s (earlier RTL)
 =============================== ======================================== ============================
 
-The unit proofs ran on the netlist of ``make syn-units``, which is the same
-file (same SHA-1) as the synthesized netlist of the ``units`` layout, with
-the same job settings as ``pnr-lec-rtl``. The routed ``units`` netlist is
-therefore proved equal to the RTL in every part but stn_snr, through its
-synthesized netlist. stn_snr holds 628 products per clock, and its job runs
-without hints because the stages of a synthesis with kept units are of the
-whole design. The checker found no relation between the registers and
-suggests a comparison from reset (``LEC_MODE=reset``), which was not run.
-Two earlier attempts on stn_snr (2,463 s without hints, 2,538 s
-with hints from a synthesis of stn_snr alone) were undecided as well. The
-router adds ports to the kept units of the routed netlist where it buffers a
-net across their boundary, so the units of the routed netlist are not
-compared with the RTL directly.
+The unit proofs ran on the synthesized netlist of the ``units`` layout, which
+is the same file (same SHA-1) as the netlist of ``make syn-units`` on this
+RTL. Every job ended with exit 0, so the routed ``units`` netlist is proved
+equal to the RTL through its synthesized netlist. The jobs of the units run
+without hints, because the stages of a synthesis with kept modules are of
+the whole design.
+
+stn_snr as one job was undecided after 2,540 s on the earlier RTL, with 803
+registers left without a partner (and after 2,463 s and 2,538 s in two
+attempts before that). A synthesis of that stn_snr alone made 548 register
+bits constant, starting with the distance registers of the center tap, whose
+distance is always zero, while the reference keeps them. Split into kept
+modules, the center tap keeps its registers (nothing passes the ports of a
+kept module), no context chain repeats a bit of the sideband delay, and
+each job is small. stn_tnr proved in 206 s as one job with the
+earlier ratio cell, and with the two-stage cell it was still open after 20
+minutes on the shared machine, when we stopped it. Its lanes are now kept
+and proved on their own as well.
+
+The router adds ports to the kept units of the routed netlist where it
+buffers a net across their boundary, so the units of the routed netlist are
+not compared with the RTL directly.
 
 X start found three outputs unknown after reset in an earlier RTL:
 ``m_axis_tuser`` and ``m_axis_tlast``, read from the head of the output FIFO

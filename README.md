@@ -90,33 +90,38 @@ the routed layout:
 
 | Layout | Corner | Setup slack | Hold slack | Cells (without fill) | Cell area | Macros | Router DRC | Unrouted nets | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| units (sign-off) | WC | +469.5 ps | +39.5 ps | 524,498 | 226,390 µm² | 57 | 0 | 0 | `make pnr` |
-| units (sign-off) | BC | +1,484.0 ps | +15.4 ps | | | | | | `make pnr` |
-| default (flat) | WC | +419.9 ps | +52.4 ps | 519,477 | 226,139 µm² | 57 | 0 | 0 | `make pnr PNR_LAYOUT=default` |
-| default (flat) | BC | +1,383.0 ps | +13.4 ps | | | | | | `make pnr PNR_LAYOUT=default` |
+| units (sign-off) | WC | +359.9 ps | +49.4 ps | 540,506 | 228,003 µm² | 57 | 0 | 0 | `make pnr` |
+| units (sign-off) | BC | +1,370.0 ps | +11.5 ps | | | | | | `make pnr` |
+| default (flat), earlier RTL | WC | +419.9 ps | +52.4 ps | 519,477 | 226,139 µm² | 57 | 0 | 0 | `make pnr PNR_LAYOUT=default` |
+| default (flat), earlier RTL | BC | +1,383.0 ps | +13.4 ps | | | | | | `make pnr PNR_LAYOUT=default` |
 
-Every one of the 587 data ports has a minimum and a maximum delay. Each layout took about
-17 minutes on 8 cores. The layouts ran before `make pnr` was given its sign-off checks, so the
-checks below were run on them one by one with the targets that `make pnr` now calls.
+The `units` layout ran once through `make pnr` from an empty build folder, on the RTL with the
+split spatial filter and the registered mean SAD, and every one of its 587 data ports has a
+minimum and a maximum delay. Its flow took 11.5 minutes on 8 cores, and `make pnr` ran the
+checks below on it. The flat layout ran on the RTL before these changes and was not repeated.
 
 | Sign-off check | Result | Measured by |
 |---|---|---|
-| Routed `units` netlist against its synthesized netlist | proved (25 s) | `make pnr-lec-routed` |
-| Routed `default` netlist against its synthesized netlist | proved (37 s) | `make pnr-lec-routed PNR_LAYOUT=default` |
-| Synthesized `units` netlist against the RTL | stn_regs, stn_ingress, stn_refrd, stn_wr, stn_me, stn_band, stn_tnr and the logic around them proved; stn_snr not proved (undecided) | `make lec-units` (the recipe of pnr-lec-rtl) |
-| smoke_small on the synthesized and both routed netlists | passed | `make gls`, `make pnr-gls` |
-| Control outputs known from the first cycle after reset, started from X | passed on all three netlists | `make xstart`, `make pnr-gls` |
+| Routed `units` netlist against its synthesized netlist | proved (29 s) | `make pnr` (pnr-lec-routed) |
+| Synthesized `units` netlist against the RTL, module by module | every job proved (exit 0): the 25 tap variants (2 to 14 s), the normalization, the lane and stn_snr with its lanes as boxes, the 4 lane variants of stn_tnr and stn_tnr, the other six units and the logic around the units; the longest was stn_band at 73 s | `make pnr` (pnr-lec-rtl) |
+| smoke_small on the routed `units` netlist | passed | `make pnr` (pnr-gls) |
+| Control outputs known from the first cycle after reset, started from X | passed, 2,349 cycles checked, none unknown | `make pnr` (pnr-gls) |
+| Routed `default` netlist against its synthesized netlist, earlier RTL | proved (37 s) | `make pnr-lec-routed PNR_LAYOUT=default` |
 
-`make synth` reports 366,722 cells (79,325 registers), 57 fakeram macros and 214,073 µm² for the
-default build, with a worst slack of +272 ps on fan-out wire loads before repair. The synthesis
-tool's own layout estimate was met by 11 ps in the last run, on the mean-SAD sum of stn_regs; it
-builds adders only as fast as the clock needs and varied between 11 and 318 ps over this
-release's runs, while the routed layouts keep at least +419.9 ps at WC. The spatial filter is
+`make synth` reports 370,910 cells (81,673 registers), 57 fakeram macros and 214,958 µm² for the
+default build, with a worst slack of +377 ps on fan-out wire loads before repair, on the ST·RCP
+product of a spatial filter lane (`u_snr.g_pixel[0].u_lane.u_norm`, from the delayed ST into
+`lo_bottom_s21`). The synthesis tool's own layout estimate is met by 392 ps, on the path from the
+registered SAD hit of stn_regs into FRAME_COUNT (`sad_hit_q` to `frame_count_q`). The mean-SAD
+sum, which met that estimate by 11 ps before its input was registered, is no longer among the 400
+worst endpoints. The estimate varies from run to run (between 11 and 318 ps over the earlier
+runs of this release), because the tool builds adders only as fast as the clock needs. The worst WC setup path of the routed
+`units` layout is the APB read (`paddr[5]` to `prdata_q`) at +359.9 ps. The spatial filter is
 most of the area (157 multipliers per pixel, 628 per clock).
 
 `make test` runs 57 tests (42 top-level scenarios and build variants, 15 unit testbench runs) in
-under three minutes on 8 cores. `make coverage` measures 99.8% of lines (1,921 of 1,925) and 99.3%
-of branches (860 of 866) of the RTL over the same tests, with six exclusions, each with its reason
+under three minutes on 8 cores. `make coverage` measures 99.8% of lines (1,923 of 1,927) and 99.3%
+of branches (864 of 870) of the RTL over the same tests, with six exclusions, each with its reason
 in `dv/coverage/exclusions.txt`. `.ci/run` took 7 minutes 54 seconds on 8 cores.
 `make formal` passes 15 tasks (11 proofs by k-induction, 4 cover checks), and `make mutants` shows 22 of the 30
 deliberate faults caught by a test, 7 proved equivalent (their proofs rerun on this release's RTL)
@@ -125,16 +130,18 @@ in `dv/mutants/waivers.tsv`).
 
 ## Release status
 
-Release 1.0 is not declared. Layout, timing at both corners, routing, the gate-level test and the
-X-start check pass, but the spatial filter's netlist is not proved equal to its RTL.
+Release 1.0 is not declared. In the sign-off run of `make pnr` above, layout, timing at both
+corners, routing, port delays, the proof of the routed netlist against its synthesized netlist,
+the module-by-module proof of that netlist against the RTL, the gate-level test and the X-start
+check all pass.
 
 ## Known issues
 
-- The equivalence check of stn_snr does not finish: undecided (exit 2) after 2,540 s with no
-  relation found between the registers, and after 2,463 s and 2,538 s in two earlier attempts. A
-  comparison from reset has not been tried. Every other unit and the logic around
-  them are proved, so the routed `units` netlist is proved equal to the RTL except for stn_snr.
-  The spatial filter's netlist passes the gate-level test only.
+- stn_snr and stn_tnr are proved only through their kept pieces. stn_snr as one flat job was
+  undecided (exit 2) after 2,540 s, and stn_tnr as one job was still open after 20 minutes with
+  the two-stage ratio cell, where it had proved in 206 s with the earlier cell. The `units`
+  synthesis therefore keeps the taps, lanes and normalization of stn_snr and the lanes of
+  stn_tnr whole. Its synthesis gives 215,978 µm² against 214,958 µm² for the flat `make synth`.
 - A proof of the whole flat netlist against the RTL was undecided after 3,293 s, so the flat
   `default` layout is proved equal only to its synthesized netlist.
 - The equivalence proof of mutant M30 (a reset value in stn_wr that no output shows) was undecided
