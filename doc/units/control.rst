@@ -77,7 +77,11 @@ Close and statistics
 
 A context closes once both ``tnr_frame_done`` and ``wr_frame_done`` have been
 seen for it. Frames close in order, so only the oldest open context is
-checked. At the close we latch FRAME_STATUS, STAT_FALLBACK, STAT_SAD_COUNT and
+checked. The best SAD from the motion search is registered, with its context
+decoded, one clock before it is added to the context's sums, because the
+path into the 37-bit sum had no margin left at 333 MHz. A close waits while
+a SAD of its context is still in that register, so the latched sum and count
+always include it. At the close we latch FRAME_STATUS, STAT_FALLBACK, STAT_SAD_COUNT and
 STAT_SAD_SUM, count FRAME_COUNT up, set IRQ_STATUS.FRAME_DONE and start the
 mean divider. FRAME_STATUS bit 2 is the OR of the ingress pulses and the
 context's MISSING_SOF bit, and bit 8 is the context's REF_VALID.
