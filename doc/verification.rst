@@ -839,9 +839,10 @@ Results
 
 Run on the default build, on 8 cores shared with other jobs. The ``units``
 rows come from one run of ``make pnr`` on the RTL with the split spatial
-filter and the registered mean SAD. The synthesized netlist, the flat
-``default`` layout and the flat proof are from the RTL before those changes
-and were not repeated. ``make synth`` now gives 370,910 cells.
+filter and the registered mean SAD, and so do the flat synthesized netlist
+of ``make synth`` (370,910 cells) and its two tests. The flat ``default``
+layout and the flat proof are from the RTL before those changes and were not
+repeated.
 
 =============================== ======================================== ============================
 Check                           Result                                   Measured by
@@ -865,10 +866,12 @@ stn_wr                          proved, 23 s                             ``pnr-l
 stn_me                          proved, 47 s                             ``pnr-lec-rtl``
 stn_band                        proved, 73 s                             ``pnr-lec-rtl``
 logic around the units          proved, 1 s                              ``pnr-lec-rtl``
-smoke_small, synthesized and    passed (earlier RTL)                     ``make gls``, ``make pnr``,
-routed ``default``                                                       default layout
-control outputs known after     passed on both, 2,349 cycles checked     ``make xstart``, ``make pnr``,
-reset, same two netlists        each (earlier RTL)                       default layout
+smoke_small, synthesized flat   passed                                   ``make gls``
+control outputs known after     passed on the flat synthesized netlist:  ``make xstart``
+reset                           2,349 cycles checked, none unknown
+smoke_small, routed ``default`` passed (earlier RTL)                     ``make pnr``, default layout
+control outputs known after     passed on the routed ``default``         ``make pnr``, default layout
+reset                           netlist, 2,349 cycles (earlier RTL)
 routed ``default`` against its  proved, 37 s (earlier RTL)               ``pnr-lec-routed``
 synthesized netlist
 whole flat synthesized netlist  not proved: undecided (exit 2) after     ``make lec``

@@ -106,6 +106,7 @@ checks below on it. The flat layout ran on the RTL before these changes and was 
 | Synthesized `units` netlist against the RTL, module by module | every job proved (exit 0): the 25 tap variants (2 to 14 s), the normalization, the lane and stn_snr with its lanes as boxes, the 4 lane variants of stn_tnr and stn_tnr, the other six units and the logic around the units; the longest was stn_band at 73 s | `make pnr` (pnr-lec-rtl) |
 | smoke_small on the routed `units` netlist | passed | `make pnr` (pnr-gls) |
 | Control outputs known from the first cycle after reset, started from X | passed, 2,349 cycles checked, none unknown | `make pnr` (pnr-gls) |
+| smoke_small and the X-start check on the flat netlist of `make synth` | passed, 2,349 cycles checked, none unknown | `make gls`, `make xstart` |
 | Routed `default` netlist against its synthesized netlist, earlier RTL | proved (37 s) | `make pnr-lec-routed PNR_LAYOUT=default` |
 
 `make synth` reports 370,910 cells (81,673 registers), 57 fakeram macros and 214,958 µm² for the
