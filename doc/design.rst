@@ -496,8 +496,8 @@ stn_reset_sync      two-flop reset synchronizer, asynchronous assert
 stn_rcp_rom         the reciprocal table, a generated constant table
 stn_recip           NORM and RCP around the table
 stn_lut_interp      17-knot table with linear interpolation
-stn_ratio           the RATIO product and rounded shift, in two stages, for the temporal blend
-                    and for every tap of the spatial filter
+stn_ratio           the RATIO product and rounded shift, in two stages, for the temporal blend,
+                    every tap of the spatial filter and the demosaic's chroma filter
 =================== ===========================================================================
 
 The arithmetic cells have no reset, no build parameters and a fixed latency,
@@ -513,9 +513,11 @@ which the include file repeats for the units that align with them:
 - ``stn_recip #(IN_W)``: ports ``clk``, ``x`` (IN_W bits, x > 0), ``rcp``
   (18 bits, RCP(NORM(x))) and ``msb`` (MSB_W bits, msb(x)), after RECIP_LAT
   clocks.
-- ``stn_ratio #(DIFF_W)``: ports ``clk``, ``d`` (DIFF_W bits, 12 by
+- ``stn_ratio #(DIFF_W, PRE_SHIFT)``: ports ``clk``, ``d`` (DIFF_W bits, 12 by
   default), ``rcp`` (18 bits), ``msb`` (MSB_W bits, 4 or more) and ``v``
-  (DIFF_W + 11 bits, RATIO_W at the default) = (d·rcp + 2^(msb+2)) >> (msb+3),
-  after RATIO_LAT clocks. The first stage registers d·rcp[17:9], d·rcp[8:0]
-  without its low 6 bits, msb − 4 and 2^(msb−4), and the second the rounded
-  shift.
+  (DIFF_W + 11 − PRE_SHIFT bits, RATIO_W at the default)
+  = (d·rcp + 2^(msb+2+k)) >> (msb+3+k) with k = PRE_SHIFT, after RATIO_LAT
+  clocks. The first stage registers d·rcp[17:9], d·rcp[8:0] without its low
+  6 + k bits, msb − 4 and 2^(msb−4), and the second the rounded shift. Both
+  filters of ``stn_top`` use k = 0. The demosaic's chroma filter takes a
+  distance in quarters of a DN with k = 2.
