@@ -376,6 +376,9 @@ vectors.txt      ``<global block row> <block col> <dy> <dx> <poisoned>``, writte
                  testbench
 ready_drop.txt   cycles out of reset with ``s_axis_tvalid`` high and ``s_axis_tready`` low after
                  the first accepted beat, written by the testbench
+row_times.txt    ``S|M <frame> <row> <first> <last>``, one line per row accepted at ``s_axis`` (S)
+                 or ``m_axis`` (M), with the rising edges of the row's first and last beats,
+                 written by the demosaic testbench
 ================ ==========================================================================
 
 ========================================== ==============================================================

@@ -14,6 +14,8 @@ import stn_dm_model as dm  # noqa: E402
 import targets  # noqa: E402
 
 BORDER = 4                       # pixels left out of the image measurements
+ROWS_IN_BEFORE_OUT = 7           # output row r waits for input row min(r + 7, H - 1)
+ROWS_IN_FLIGHT = 10              # unstalled flow: output row r leaves while input row r + 10 arrives
 
 
 class DmCaseData:
@@ -75,6 +77,18 @@ class DmCaseData:
                 raise ValueError("output frame of %s, expected %dx%d" % (
                     image.shape[:2], meta["cfg"]["height"], meta["cfg"]["width"]))
         return images
+
+    def row_times(self):
+        """First and last accepted beat of every row, keyed by (frame, row), for each side"""
+        rows = {"S": {}, "M": {}}
+        with open(self.path("row_times.txt")) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) != 5 or fields[0] not in rows:
+                    raise ValueError("bad line in row_times.txt: %s" % line.strip())
+                key = (int(fields[1]), int(fields[2]))
+                rows[fields[0]][key] = (int(fields[3]), int(fields[4]))
+        return rows["S"], rows["M"]
 
 
 # REFERENCES
@@ -187,8 +201,44 @@ def accuracy(case):
     return text, mae <= target["mae"] and worst <= target["max"]
 
 
+def line_delay(case):
+    target = case.targets.get("line_delay", {})
+    inputs, outputs = case.row_times()
+    frames = [meta["cfg"] for meta in case.meta]
+    seen = 1 + max(frame for frame, _ in inputs)
+    if seen != len(frames):
+        raise ValueError("%d input frames in row_times.txt, %d in the case" % (seen, len(frames)))
+    after = []
+    delays = []
+    for index, cfg in enumerate(frames):
+        height = cfg["height"]
+        for row in range(height):
+            if (index, row) not in inputs or (index, row) not in outputs:
+                raise ValueError("frame %d row %d missing in row_times.txt" % (index, row))
+            needed = min(row + ROWS_IN_BEFORE_OUT, height - 1)
+            after.append(outputs[(index, row)][0] - inputs[(index, needed)][1])
+            if row + ROWS_IN_FLIGHT < height and (index > 0 or row >= ROWS_IN_FLIGHT):
+                delays.append(outputs[(index, row)][0] - inputs[(index, row)][0])
+    if not delays:
+        raise ValueError("no interior row to measure")
+    row_clocks = frames[0]["width"] // case.ppc
+    lowest, highest = min(delays), max(delays)
+    passed = min(after) >= target.get("after_min", 1)
+    if "delay" in target:
+        passed &= lowest == highest == target["delay"]
+        limit = "limits after %d, delay %d" % (target.get("after_min", 1), target["delay"])
+    else:
+        passed &= lowest == highest
+        limit = "limits after %d, delay constant" % target.get("after_min", 1)
+    text = ("line_delay: output row after input row r + %d in %d to %d clocks; input row to output "
+            "row %d to %d clocks (%d rows of %d clocks + %d) over %d rows (%s)" % (
+                ROWS_IN_BEFORE_OUT, min(after), max(after), lowest, highest, lowest // row_clocks,
+                row_clocks, lowest % row_clocks, len(delays), limit))
+    return text, passed
+
+
 MEASURES = {"ready_drop": ready_drop, "cpsnr": cpsnr_gain, "chroma_noise": chroma_noise,
-            "accuracy": accuracy}
+            "accuracy": accuracy, "line_delay": line_delay}
 
 
 def main():

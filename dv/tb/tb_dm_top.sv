@@ -147,6 +147,65 @@ module tb_dm_top #(
     finish_test();
   endtask
 
+  // ROW TIMES
+  // Rising edge of the first and the last accepted beat of every row, one line per row, for the
+  // line delay measurement. Frames are counted by tuser beats on each side.
+  int row_fd;
+  int in_frame = -1;
+  int in_row = 0;
+  int in_beats = 0;
+  longint in_first = 0;
+  int out_frame = -1;
+  int out_row = 0;
+  int out_beats = 0;
+  longint out_first = 0;
+
+  initial begin
+    string folder;
+    folder = ".";
+    void'($value$plusargs("case_dir=%s", folder));
+    row_fd = $fopen({folder, "/row_times.txt"}, "w");
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_beats  = 0;
+      out_beats = 0;
+    end else begin
+      if (s_axis_tvalid && s_axis_tready) begin
+        if (s_axis_tuser) begin
+          in_frame++;
+          in_row   = 0;
+          in_beats = 0;
+        end
+        if (in_beats == 0) in_first = cycle + 1;
+        in_beats++;
+        if (s_axis_tlast) begin
+          $fdisplay(row_fd, "S %0d %0d %0d %0d", in_frame, in_row, in_first, cycle + 1);
+          $fflush(row_fd);
+          in_row++;
+          in_beats = 0;
+        end
+      end
+
+      if (m_axis_tvalid && m_axis_tready) begin
+        if (m_axis_tuser) begin
+          out_frame++;
+          out_row   = 0;
+          out_beats = 0;
+        end
+        if (out_beats == 0) out_first = cycle + 1;
+        out_beats++;
+        if (m_axis_tlast) begin
+          $fdisplay(row_fd, "M %0d %0d %0d %0d", out_frame, out_row, out_first, cycle + 1);
+          $fflush(row_fd);
+          out_row++;
+          out_beats = 0;
+        end
+      end
+    end
+  end
+
   // CYCLE LIMIT
   longint unsigned max_cycles = 0;
   initial void'($value$plusargs("max_cycles=%d", max_cycles));
