@@ -177,10 +177,10 @@ Line delay
 
 In unstalled flow (no blanking, downstream always ready, W/P ≥ 40) the first
 beat of output row r is accepted exactly 10·W/P + 61 clocks after the first
-beat of input row r at P = 4, and 10·W/P + 62 clocks at P = 2. The 61 clocks
-are the ingress, the ring reads, the row-ready steps and the three stage
-latencies above, with the chroma filter's wait for its right-hand beat. The
-extra clock at P = 2 is that wait, which needs two beats there. Under
+beat of input row r at P = 4, and 10·W/P + 62 clocks at P = 2. The clocks
+beyond the 10 rows are spent in the ingress, the three rings and the three
+stages. The extra clock at P = 2 is the chroma filter's wait for a second
+beat to its right (Pipeline latency). Under
 backpressure or blanking the delay only grows, and output row r never starts
 before input row min(r + 7, H − 1) of its frame is in.
 
