@@ -12,6 +12,7 @@ of a test in the order the testbench driver issues them, and it returns the
 output beats, the final content of both reference buffers, the register values
 and the motion vectors. Inside, every legal frame is computed at once as
 arrays, with the arithmetic of the design specification bit for bit.
+The demosaic block has its own notes, Demosaic verification.
 
 ============================== ==============================================================
 File                           Contents

@@ -1,0 +1,280 @@
+Demosaic verification
+=====================
+
+stn_dm_top is tested on its own, with its own testbench, reference models and
+cases, in the manner of the Stancha-TNR verification notes. Every expected
+value comes from a model written from the Demosaic block interface and the
+Demosaic design specification, never from the RTL.
+
+Reference models
+----------------
+
+The bit-exact model follows the Arithmetic section of the design
+specification. It computes every stage of a frame at once as arrays: green in
+eighths with its decision per R and B site, Cr and Cb in quarters with the
+diagonal decision, and the chroma filter with the reciprocal table, ratio
+index and rounding of the shared cells. Its ports-level class DmModel takes
+the register writes, input beats and resets in the order the driver issues
+them. The ingress rules (frame starts, short and long lines, missing and early
+starts, dropped frames) are inherited from the stn_top model. It returns the
+output beats, the register values and, per frame, the input, output, row flags
+and both decision planes.
+
+The floating-point model computes the same frame in float64 with SciPy
+(``mirror`` mode). It takes the mosaic, the frame context and two planes from
+the bit-exact model: the green decision (horizontal, vertical or mean) and the
+diagonal decision of the red and blue stage. The reason is review finding D3.
+The diagonal gradients use rounded G, so a model with its own decisions can
+choose one diagonal where the block averages both and move B by tens of DN.
+With the decisions shared, the target measures only what the fixed-point
+arithmetic costs.
+
+============================== ================================================================
+File                           Contents
+============================== ================================================================
+dv/model/stn_dm_model.py       bit-exact arithmetic, registers and the ports-level model
+dv/model/stn_dm_float.py       floating-point demosaic with the bit-exact model's decisions
+dv/model/dm_scenario.py        scenario builder, register profiles, scenes and case writer
+dv/model/dm_targets.py         CPSNR, chroma noise, accuracy and input stall measurements
+dv/model/dm_selftest.py        hand-worked checks and a pixel-by-pixel scalar model
+dv/model/dm_color_vectors.py   row vectors of stn_dm_green and stn_dm_rb, own formulas
+dv/model/dm_chroma_vectors.py  frames of chroma windows and RGB beats of stn_dm_chroma
+dv/tests/cases/dm_*.py         one scenario per test
+============================== ================================================================
+
+The self-test works through the green and diagonal decisions at the
+threshold, mirroring at all four corners, clamps and rounding, the chroma
+ratio, range weight and signed mean, the register masks and the ingress. It
+compares random frames in every phase against a scalar model written pixel by
+pixel from the formulas, and checks that the float model returns G8 / 8
+exactly under shared decisions. ``python3 dv/model/dm_selftest.py`` reports
+93 passed, 0 failed.
+
+The two unit vector generators do not import the bit-exact model.
+dm_color_vectors.py carries its own green and red-blue formulas, and
+dm_chroma_vectors.py takes only the reciprocal table and NORM from the
+stn_top model.
+
+Stimulus
+--------
+
+A case is generated with::
+
+    python3 dv/model/dm_scenario.py <scenario> --out build/cases/<scenario>
+
+The format is that of stn_top, except as follows.
+
+- config.json names ``"block": "dm"`` and a build of three parameters
+  (PIXELS_PER_CLOCK, MAX_WIDTH, MAX_HEIGHT). The runner sends every case
+  whose name starts with ``dm_`` to the demosaic testbench and file lists.
+- Expected beats in expect.txt are 36P bits wide, R, G and B per pixel.
+- There is no memory port, so there is no mem_expect.txt or vectors.txt. A
+  ``Q`` line fails the test.
+- ``X n 1`` keeps the source's next beat on the bus through the reset. The
+  generator refuses a snapshot register write that would race that beat.
+- A timed write of a shadowed register must be timed on an input beat
+  (``PRES`` or ``ACC``). One write of uncertain effect per case is modelled
+  both ways, as in stn_top.
+- model_frames.npz holds per frame the input, the output, the row flags, the
+  green and diagonal decisions and, where the scenario gives it, the true RGB
+  of the scene.
+
+Testbench
+---------
+
+``tb_dm_top`` (dv/tb/tb_dm.f) shares the driver, source, APB master, sink,
+scoreboard and watchdog with the top-level testbench through
+stn_tb_common.svh. Only the DUT, the background read set and the end of test
+are its own.
+
+================== =====================================================================
+Part               Role
+================== =====================================================================
+driver             runs stim.txt line by line, including ``X n 1`` and timed accesses
+stream source      presents one beat per ``B`` command until it is accepted
+APB master         plain and timed accesses, background reads of the nine status registers
+output sink        random ``m_axis_tready`` from ``sink_stall_pct``, writes out_beats.txt
+scoreboard         compares every output beat in order with expect.txt
+input stall count  cycles with ``s_axis_tvalid`` high and ``s_axis_tready`` low after the
+                   first beat, written to ready_drop.txt
+watchdog           fails after ``watchdog`` cycles without a transfer, ``max_cycles`` caps
+                   the run
+checkers           bound by the stn_dm_*_bind.sv files (below)
+================== =====================================================================
+
+No demosaic case uses background reads yet.
+
+Checkers
+--------
+
+==================== =============================== ================================================
+Checker              Property                        Checks
+==================== =============================== ================================================
+stn_dm_top_chk       a_quiet_in_reset,               no ready, valid or interrupt in reset,
+                     a_pready_after_reset            ``pready`` high in the first cycle after it
+\                    a_framing_low                   ``m_axis_tuser`` and ``tlast`` low without valid
+\                    a_in_stable, a_out_stable,      stream payloads held until ready, no unknown
+                     a_out_known                     value on the stream ports
+\                    a_apb_setup, a_apb_wait,        APB phases, ``pready`` in every access, known
+                     a_pready, a_apb_known           answer
+\                    a_irq_masked                    interrupts only with their IRQ_ENABLE bit
+\                    a_out_has_input, a_out_sof,     each legal input frame gives one output frame
+                     a_out_eol                       of its programmed shape, in order
+stn_dm_regs_chk      a_ack_req, a_ack_pulse,         frame-start handshake and drop
+                     a_drop_ack
+\                    a_turn, a_grant_free,           contexts granted in turn and only when free,
+                     a_close_open, a_ctx_stable      closed only when open, held while open
+\                    a_pready_reset,                 APB response and interrupts in reset
+                     a_slverr_access, a_irq_reset
+stn_dm_ring_chk,     a_one_access, a_read_complete   one access per row RAM, reads of complete rows
+stn_dm_ring_port_chk
+\                    a_held, a_occupancy,            rows held within the ring, ``ring_free`` and
+                     a_open_rows, a_free_level,      allocation consistent, no write to a row never
+                     a_alloc_free, a_full,           allocated
+                     a_write_allocated
+\                    a_alloc_dst_free,               a row read starts only with a free row in the
+                     a_issue_ready                   next ring, a beat only with ``dst_ready``
+\                    a_valid_after_issue,            read latency of DM_RING_RD_LAT, window framing
+                     a_read_latency,
+                     a_window_framing
+stn_dm_color_chk     a_row_gapless, a_row_start      rows enter green and red-blue without gaps
+\                    a_out_follows, a_out_caused,    fixed latency, sideband carried with the data,
+                     a_side_delay, a_framing_idle    framing low when idle
+\                    a_stat_valid, a_stat_exclusive  a site counts as horizontal or vertical, never
+                                                     both
+stn_dm_out_chk,      a_issue_with_credit,            per-beat credit, no FIFO overflow or underflow,
+stn_dm_out_port_chk  a_no_overflow, a_no_underflow,  free + filled + in flight equals the depth
+                     a_accounting, a_counts_sane
+\                    a_fifo_order, a_frame_done,     beats leave in filter order, frame done and row
+                     a_row_flag, a_tvalid_held       flag on an accepted last beat
+stn_dm_ram_chk       a_one_access, a_addr_range,     every RAM wrapper of the build: one defined
+                     a_wdata_known                   access per clock, address in range
+==================== =============================== ================================================
+
+No checker follows the line delay of the interface specification (output row
+r after input row min(r + 7, H − 1)). The scoreboard sees only the order of
+the beats, so the line delay is not verified.
+
+Test plan
+---------
+
+Every case runs the scoreboard and all checkers, and ends its drains with
+``check_results``, which reads STATUS, FRAME_COUNT, FRAME_STATUS, ERR_STATUS,
+IRQ_STATUS and the three statistics against the model.
+
+==================================================== =======================================
+Behaviour or finding                                 Tests
+==================================================== =======================================
+RGB output bit exact, framing, chroma filter on      dm_smoke, every case
+all four Bayer phases, phase change between frames   dm_phases, dm_accuracy_target
+mirrored edges on all four sides                     dm_mirror_edges, dm_small_frames
+smallest legal frames, W = 20, H = 10                dm_small_frames, dm_build_ppc2
+geometry change between frames without draining      dm_geometry_change
+frame start waiting for a free context               dm_small_frames, dm_no_blanking
+                                                     (a_grant_free)
+snapshot, writes inside a frame, writes timed at     dm_reg_write_mid_frame
+−2, +1 and +4 edges from the first beat
+unmapped reads, read-only registers ignore writes    dm_reg_write_mid_frame
+W1C of IRQ_STATUS in the cycle the bit is raised     dm_irq_done_w1c_collision,
+                                                     dm_irq_error_w1c_collision
+interrupt masking                                    every case (a_irq_masked)
+short line padded and flagged                        dm_short_line
+long line, discard to ``tlast`` or ``tuser``         dm_long_line, dm_long_line_last_row
+missing start of frame                               dm_missing_sof, dm_reset_mid_traffic
+early start of frame, at and inside a row            dm_early_sof
+illegal geometry, CONFIG_ERR, no context taken       dm_illegal_geometry_twice,
+                                                     dm_build_width256
+reset mid traffic, source running through it         dm_reset_mid_traffic
+STAT_GREEN_H, STAT_GREEN_V, STAT_FLAGGED             every ``check_results``
+downstream backpressure                              dm_ready70, sink stalls in seven cases
+back-to-back frames with no blanking                 dm_no_blanking, dm_throughput_target
+full rate at H ≥ 12 and the longest stage latency    dm_full_rate_limits
+PIXELS_PER_CLOCK 2, MAX_WIDTH 256 and 8192           dm_build_ppc2, dm_build_width256,
+                                                     dm_build_width8192
+D1 per-beat output credits                           dm_throughput_target, dm_ready70,
+                                                     unit/dm_chroma; a_no_overflow
+D2 25-tap chroma filter halves the chroma noise      dm_chroma_target
+D3 float model with the bit-exact decisions          dm_accuracy_target, model self-test
+D4 small frames slower, full rate from H = 12        dm_small_frames, dm_full_rate_limits,
+                                                     dm_build_ppc2
+==================================================== =======================================
+
+Not covered: partial ``pstrb`` writes (the driver writes every lane, so only
+the model self-test has them), a register read in the cycle a context closes,
+and the line delay.
+
+Targets
+-------
+
+Run with ``python3 dv/run_tests.py --list <list>`` on the five target cases,
+all passing:
+
+==================== ==================== ============================================= ==========
+Target               Case                 Figure                                        Limit
+==================== ==================== ============================================= ==========
+CPSNR over bilinear  dm_cpsnr_target      edges +8.89 dB, steep edges +10.95 dB,        +3.0 dB
+                                          zone plate +16.38 dB, texture +7.76 dB        each
+chroma noise         dm_chroma_target     std R−G 0.423 and B−G 0.450 of the filter     0.5
+                                          off
+chroma edge          dm_chroma_target     R−G step 10–90 % width 1.72 px on,            +1.0 px
+                                          1.79 px off (−0.06 px)
+accuracy             dm_accuracy_target   MAE 0.244 DN, max 1.198 DN                    0.5, 2 DN
+throughput           dm_throughput_target 0 input stall cycles, 3840 x 64               0
+full rate limits     dm_full_rate_limits  0 input stall cycles, 160 x 12 at P = 4       0
+==================== ==================== ============================================= ==========
+
+The CPSNR scenes use moderately saturated colors. Strongly saturated color
+edges are not in the case and miss the target. We measured them on the
+bit-exact model with the case's slanted-edge scenes, T = 16, the chroma
+filter off and the CPSNR and bilinear code of dm_targets.py, averaged over
+the four phases. With the chroma of the case's four colors scaled fourfold
+about each color's gray level, the gain is +1.44 dB on the edges and +2.38 dB
+on the steep edges (threefold gives +2.60 dB and +3.77 dB). Edges between
+saturated primaries (3800, 300, 300), (300, 3800, 300), (300, 300, 3800) and
+(3800, 3800, 300) fall below bilinear, at −3.99 dB and −3.10 dB. The chroma
+filter and T = 64 change these by less than 0.1 dB.
+
+Unit testbenches
+----------------
+
+=============== ============================================ ==================== ==========================
+Unit test       Stimulus                                     Expected values      Builds
+=============== ============================================ ==================== ==========================
+unit/dm_ring    random frames, unstalled full-rate frames,   own computation in   P 4 and 2, ROWS 5, 8, 11,
+                the widest and smallest frames, a frame of   the bench            MAX_WIDTH 256, 4096, 8192
+                4096 rows
+unit/dm_color   300 rows each for stn_dm_green and           dm_color_vectors.py  P 4, P 2
+                stn_dm_rb: random, extremes, flat, edges,
+                stripes, mosaicked color scenes
+unit/dm_chroma  60 frames of chroma windows through          dm_chroma_vectors.py P 4, P 2
+                stn_dm_chroma and stn_dm_out, six context
+                styles, credit pauses around row ends
+=============== ============================================ ==================== ==========================
+
+All 13 builds passed when run for these notes (129,296 to 498,080 checks per
+ring build, 6,767 and 14,812 for dm_color, 4,476 and 9,996 for dm_chroma).
+
+Coverage and mutants
+--------------------
+
+``dv/coverage/run_coverage.py`` measures the demosaic RTL separately over
+the demosaic cases and fails when a cover property of the demosaic checkers
+was never hit. We did not run it for these notes, so no coverage figure is
+given.
+
+We ran the twelve demosaic mutants M31 to M42 with
+``dv/mutants/run_mutants.py``. M31 to M41 were killed by their named test
+(unit/dm_chroma, unit/dm_color, unit/dm_ring, dm_illegal_geometry_twice).
+M42 survived unit/dm_ring and is listed as equivalent, with a proof from
+reset on stn_dm_ring_sched (96 s) that we did not rerun.
+
+Not verified
+------------
+
+- No formal proof of the demosaic.
+- No gate-level simulation, no equivalence check of a netlist against the RTL
+  and no layout of the demosaic.
+- The line delay, a register read in the close cycle and partial byte
+  strobes (see Test plan).
+- Strongly saturated color edges, which fall short of the CPSNR target (see
+  Targets).
