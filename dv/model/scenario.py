@@ -172,7 +172,9 @@ class Scenario:
     def timed(event, offset, count):
         if event not in TIMED_EVENTS:
             raise ValueError("unknown event %s" % event)
-        if event != "present" and offset < 2:
+        # The testbench holds back the input beat, or the frame's last output beat, when an
+        # access must start before the event
+        if event not in ("present", "out_end") and offset < 2:
             raise ValueError("an access timed on %s completes 2 clocks after it at the earliest" % event)
         if count < 0:
             raise ValueError("negative occurrence")

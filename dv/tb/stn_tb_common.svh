@@ -49,6 +49,12 @@ int out_end_count = 0;
 int irq_rise_count[2] = '{0, 0};
 bit [1:0] irq_previous = 2'b00;
 
+// frame ends planned for accesses timed before them
+int early_out_end = 0;  // queued accesses timed on OEND with an offset below 2
+bit sink_hold = 0;
+longint sink_release = -1;  // rising edge at which the sink raises ready for the planned end
+longint out_end_plan = -1;
+
 // raise and clear in one cycle, per IRQ_STATUS bit
 bit collide_watch[2] = '{0, 0};
 bit collide_high_at_arm[2] = '{0, 0};
@@ -224,6 +230,8 @@ always @(posedge clk or negedge rst_n) begin
       ready = (sink_random() % 100) >= sink_stall_pct;
       if (!ready && sink_stall_run > 1) sink_stall_left = sink_random() % sink_stall_run;
     end
+    if (sink_release >= 0 && cycle + 1 >= sink_release) ready = 1'b1;
+    else if (sink_hold) ready = 1'b0;
     m_axis_tready <= ready;
   end
 end
@@ -253,6 +261,11 @@ always @(posedge clk) begin
     end
     if (frame_ends_here()) begin
       out_end_count++;
+      if (out_end_plan >= 0 && out_end_plan != cycle + 1)
+        fail($sformatf("frame end %0d planned at edge %0d, accepted at edge %0d", out_end_count,
+                       out_end_plan, cycle + 1));
+      out_end_plan = -1;
+      sink_release = -1;
       timed_event(EV_OUT_END, out_end_count, cycle + 1);
     end
   end
@@ -336,9 +349,56 @@ function automatic int event_count(int kind);
   endcase
 endfunction
 
+// Beats still expected up to the end of the current frame, or -1 inside alternatives
+function automatic int beats_left_in_frame();
+  int left = 0;
+  skip_drain_marks();
+  if (alt_base >= 0) return -1;
+  for (int i = exp_next; i < exp_kind.size(); i++) begin
+    if (exp_kind[i] == EXP_DRAIN) continue;
+    if (exp_kind[i] != EXP_BEAT || (left > 0 && exp_user[i])) break;
+    left++;
+  end
+  return left;
+endfunction
+
+// An access timed less than two clocks after a frame end has to start before it. The sink
+// holds ready low from two beats before the frame's last beat, and once that beat is on the
+// bus it picks the edge of its acceptance, so the frame end is known early enough to start
+// the access.
+always @(negedge clk) begin
+  int left;
+  int earliest;
+  longint end_at;
+  #(SETTLE);
+  if (early_out_end == 0 || !rst_n) begin
+    sink_hold = 0;
+  end else if (sink_release < 0) begin
+    earliest = 2;
+    foreach (timed_queue[i])
+      if (timed_queue[i].kind == EV_OUT_END && timed_queue[i].target == out_end_count + 1 &&
+          timed_queue[i].offset < earliest)
+        earliest = timed_queue[i].offset;
+    left = earliest < 2 ? beats_left_in_frame() : -1;
+    sink_hold = left >= 1 && left <= 2;
+    if (left == 1 && m_axis_tvalid) begin
+      end_at = cycle + 2;
+      if (earliest < 0) end_at -= longint'(earliest);
+      sink_release = end_at - 1;
+      out_end_plan = end_at;
+      foreach (timed_queue[i])
+        if (timed_queue[i].kind == EV_OUT_END && timed_queue[i].target == out_end_count + 1 &&
+            timed_queue[i].offset < 2)
+          early_out_end--;
+      timed_event(EV_OUT_END, out_end_count + 1, end_at);
+    end
+  end
+end
+
 task automatic arm_timed(timed_t access);
   timed_queue.push_back(access);
   timed_pending++;
+  if (access.kind == EV_OUT_END && access.offset < 2) early_out_end++;
   if (access.write && access.addr[11:2] == REG_IRQ_STATUS[11:2]) begin
     for (int b = 0; b < 2; b++) begin
       if (access.data[b]) begin
@@ -458,6 +518,13 @@ always @(posedge clk) if (psel && penable && pready) apb_done_edge <= cycle + 1;
 // simulators, which order resumed tasks and nonblocking updates differently.
 task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
                           output logic [31:0] rdata);
+  apb_access_strobed(write, addr, data, 4'hF, rdata);
+endtask
+
+task automatic apb_access_strobed(input bit write, input logic [11:0] addr,
+                                  input logic [31:0] data, input logic [3:0] strobe,
+                                  output logic [31:0] rdata);
+  logic [31:0] lanes;
   bit done;
   bit slverr;
   while (apb_busy) @(negedge clk);
@@ -467,7 +534,7 @@ task automatic apb_access(input bit write, input logic [11:0] addr, input logic 
   pwrite  = write;
   paddr   = addr;
   pwdata  = data;
-  pstrb   = write ? 4'hF : 4'h0;
+  pstrb   = write ? strobe : 4'h0;
   @(negedge clk);
   penable = 1'b1;
   do begin
@@ -483,8 +550,9 @@ task automatic apb_access(input bit write, input logic [11:0] addr, input logic 
   pwrite  = 1'b0;
   last_slverr = slverr;
   apb_busy = 0;
-  if (write && addr[11:2] == REG_IRQ_STATUS[11:2]) sticky_irq &= ~data;
-  if (write && addr[11:2] == REG_ERR_STATUS[11:2]) sticky_err &= ~data;
+  lanes = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+  if (write && addr[11:2] == REG_IRQ_STATUS[11:2]) sticky_irq &= ~(data & lanes);
+  if (write && addr[11:2] == REG_ERR_STATUS[11:2]) sticky_err &= ~(data & lanes);
 endtask
 
 task automatic apb_write(input logic [11:0] addr, input logic [31:0] data);
@@ -610,6 +678,7 @@ task automatic run_stimulus(string path);
   logic [31:0] expected;
   logic [31:0] mask;
   logic [31:0] seen;
+  logic [3:0] strobe;
   longint unsigned address;
   int user;
   int last;
@@ -704,9 +773,12 @@ task automatic run_stimulus(string path);
           fail($sformatf("stim.txt line %0d: %0d W1C writes of IRQ_STATUS[%0d] landed in the raising cycle, at least %0d needed",
                          line_number, collide_hits[user], user, count));
       end
+      // An optional fourth word gives pstrb, all lanes without it
       "W": begin
-        void'($sscanf(line, "%s %h %h", command, address, value));
-        apb_write(address[11:0], value);
+        strobe = 4'hF;
+        if (word_count(line) > 3) void'($sscanf(line, "%s %h %h %h", command, address, value, strobe));
+        else void'($sscanf(line, "%s %h %h", command, address, value));
+        apb_access_strobed(1'b1, address[11:0], value, strobe, seen);
       end
       "R": begin
         void'($sscanf(line, "%s %h %h %h", command, address, expected, mask));
