@@ -109,6 +109,12 @@ class DmScenario(Scenario):
 
     inject_write = inject_read
 
+    def write_lanes(self, addr, data, strobe):
+        """APB write with pstrb = strobe"""
+        if not 0 <= strobe <= 0xF:
+            raise ValueError("strobe %#x" % strobe)
+        self.events.append(("W", addr, data & 0xFFFFFFFF, strobe))
+
     def reset(self, cycles=4, source_running=False):
         """source_running: the next beat is presented through the reset and taken after it"""
         self.events.append(("X", cycles, int(source_running)))
@@ -214,7 +220,7 @@ def simulate(scenario, events):
         if kind == "W":
             if presenting and (event[1] & 0xFFC) not in NO_SNAPSHOT:
                 raise m.ModelError("write of 0x%03X races the beat presented through a reset" % event[1])
-            model.write(event[1], event[2])
+            model.write(event[1], event[2], event[3] if len(event) > 3 else 0xF)
         elif kind == "R":
             reads.append(model.read(event[1]) & event[2])
         elif kind == "B":
@@ -295,7 +301,10 @@ def run_model(scenario):
     for event in scenario.events:
         kind = event[0]
         if kind == "W":
-            body.append("W %03x %08x" % (event[1], event[2]))
+            line = "W %03x %08x" % (event[1], event[2])
+            if len(event) > 3 and event[3] != 0xF:
+                line += " %x" % event[3]
+            body.append(line)
         elif kind == "R":
             mask = event[2] & masks[read_index]
             body.append("R %03x %08x %08x" % (event[1], reads[read_index] & mask, mask))
