@@ -72,6 +72,8 @@ The format is that of stn_top, except as follows.
   ``Q`` line fails the test.
 - ``X n 1`` keeps the source's next beat on the bus through the reset. The
   generator refuses a snapshot register write that would race that beat.
+- A ``W`` line may carry a fourth word, the ``pstrb`` of the write. Without
+  it every lane is written, as in stn_top.
 - A timed write of a shadowed register must be timed on an input beat
   (``PRES`` or ``ACC``). One write of uncertain effect per case is modelled
   both ways, as in stn_top.
@@ -92,8 +94,10 @@ Part               Role
 ================== =====================================================================
 driver             runs stim.txt line by line, including ``X n 1`` and timed accesses
 stream source      presents one beat per ``B`` command until it is accepted
-APB master         plain and timed accesses, background reads of the nine status registers
-output sink        random ``m_axis_tready`` from ``sink_stall_pct``, writes out_beats.txt
+APB master         plain and timed accesses, partial ``pstrb`` writes, background reads
+                   of the nine status registers
+output sink        random ``m_axis_tready`` from ``sink_stall_pct``, holds a frame's last
+                   beat for an access timed before its acceptance, writes out_beats.txt
 scoreboard         compares every output beat in order with expect.txt
 input stall count  cycles with ``s_axis_tvalid`` high and ``s_axis_tready`` low after the
                    first beat, written to ready_drop.txt
@@ -102,7 +106,18 @@ watchdog           fails after ``watchdog`` cycles without a transfer, ``max_cyc
 checkers           bound by the stn_dm_*_bind.sv files (below)
 ================== =====================================================================
 
-No demosaic case uses background reads yet.
+A timed access completes at the rising edge ``event + offset``, and a read
+returns the ``prdata`` of the access cycle that ends at that edge. An access
+on ``OEND`` with an offset below 2 has to start before the frame ends. The
+sink therefore lowers ``m_axis_tready`` two beats before the frame's last
+beat, and once that beat is valid it chooses the edge at which to accept it
+and starts the access in time. The scoreboard fails the case if the beat is
+accepted at any other edge.
+
+Background reads check only invariants (the ID, no ``pslverr``, no bit
+outside its field, at most two open frames, sticky bits and FRAME_COUNT
+never falling). dm_background_reads runs them every 4 to 40 clocks through
+the throughput target's stream.
 
 Checkers
 --------
@@ -151,9 +166,14 @@ stn_dm_ram_chk       a_one_access, a_addr_range,     every RAM wrapper of the bu
                      a_wdata_known                   access per clock, address in range
 ==================== =============================== ================================================
 
-No checker follows the line delay of the interface specification (output row
-r after input row min(r + 7, H − 1)). The scoreboard sees only the order of
-the beats, so the line delay is not verified.
+The line delay is checked from the row times that tb_dm_top writes to
+row_times.txt, the edges of the first and last accepted beat of every input
+and output row. The ``line_delay`` measurement of dm_targets.py requires
+every output row r to start at least one clock after the last beat of input
+row min(r + 7, H − 1) is accepted. In the unstalled flow of dm_line_delay and
+dm_line_delay_ppc2 it also requires every interior output row to start
+exactly 10·W/P + 61 clocks (P = 4) or 10·W/P + 62 clocks (P = 2) after its
+own input row, the figure of the design specification, section Line delay.
 
 Test plan
 ---------
@@ -175,6 +195,14 @@ frame start waiting for a free context               dm_small_frames, dm_no_blan
 snapshot, writes inside a frame, writes timed at     dm_reg_write_mid_frame
 −2, +1 and +4 edges from the first beat
 unmapped reads, read-only registers ignore writes    dm_reg_write_mid_frame
+partial ``pstrb`` writes of the shadowed registers,  dm_partial_strobes
+CNOISE, CRANGE, IRQ_ENABLE and IRQ_STATUS, frames
+with the merged settings
+reads at −1, 0, +1 and +2 edges from the             dm_read_at_close
+acceptance of a frame's last beat, old values up
+to the close edge (+1), new ones from +2
+status and statistics reads during full-rate         dm_background_reads
+traffic, ready never drops
 W1C of IRQ_STATUS in the cycle the bit is raised     dm_irq_done_w1c_collision,
                                                      dm_irq_error_w1c_collision
 interrupt masking                                    every case (a_irq_masked)
@@ -189,6 +217,8 @@ STAT_GREEN_H, STAT_GREEN_V, STAT_FLAGGED             every ``check_results``
 downstream backpressure                              dm_ready70, sink stalls in seven cases
 back-to-back frames with no blanking                 dm_no_blanking, dm_throughput_target
 full rate at H ≥ 12 and the longest stage latency    dm_full_rate_limits
+line delay, output row r after input row             dm_line_delay, dm_line_delay_ppc2
+min(r + 7, H − 1), 10 rows plus 61 or 62 clocks
 PIXELS_PER_CLOCK 2, MAX_WIDTH 256 and 8192           dm_build_ppc2, dm_build_width256,
                                                      dm_build_width8192
 D1 per-beat output credits                           dm_throughput_target, dm_ready70,
@@ -199,14 +229,24 @@ D4 small frames slower, full rate from H = 12        dm_small_frames, dm_full_ra
                                                      dm_build_ppc2
 ==================================================== =======================================
 
-Not covered: partial ``pstrb`` writes (the driver writes every lane, so only
-the model self-test has them), a register read in the cycle a context closes,
-and the line delay.
+dm_read_at_close reads each of FRAME_COUNT, FRAME_STATUS, STAT_GREEN_H,
+STAT_GREEN_V, STAT_FLAGGED, STATUS and IRQ_STATUS at the four offsets, one
+read per 16 x 8 frame, 28 frames in all. The last output beat is accepted at
+edge E and the context closes in the next cycle, at edge E + 1. The read
+completing at E + 1 is the read in the close cycle and must return the old
+values, and the read completing at E + 2 must return the new ones. The
+interface specification fixes all four offsets this way, so no read accepts
+both values. The old and new values come from the model just before and
+after the frame's completion, except STATUS, which is 1 before the close
+(one open frame, ingress between frames) and 0 after it. IRQ_STATUS and
+ERR_STATUS are cleared before every frame, and every odd frame has a short
+row, so every register read changes at the close. The generator refuses a
+read whose old and new values are equal.
 
 Targets
 -------
 
-Run with ``python3 dv/run_tests.py --list <list>`` on the five target cases,
+Run with ``python3 dv/run_tests.py --list <list>`` on the target cases,
 all passing:
 
 ==================== ==================== ============================================= ==========
@@ -220,7 +260,10 @@ chroma edge          dm_chroma_target     R−G step 10–90 % width 1.72 px on,
                                           1.79 px off (−0.06 px)
 accuracy             dm_accuracy_target   MAE 0.244 DN, max 1.198 DN                    0.5, 2 DN
 throughput           dm_throughput_target 0 input stall cycles, 3840 x 64               0
+throughput, reads    dm_background_reads  0 input stall cycles, 3840 x 64, 8091 reads   0
 full rate limits     dm_full_rate_limits  0 input stall cycles, 160 x 12 at P = 4       0
+line delay           dm_line_delay        701 clocks on 32 rows, ≥ 190 past row r + 7   701, ≥ 1
+line delay, P = 2    dm_line_delay_ppc2   1342 clocks on 32 rows, ≥ 319 past row r + 7  1342, ≥ 1
 ==================== ==================== ============================================= ==========
 
 The CPSNR scenes use moderately saturated colors. Strongly saturated color
@@ -274,7 +317,5 @@ Not verified
 - No formal proof of the demosaic.
 - No gate-level simulation, no equivalence check of a netlist against the RTL
   and no layout of the demosaic.
-- The line delay, a register read in the close cycle and partial byte
-  strobes (see Test plan).
 - Strongly saturated color edges, which fall short of the CPSNR target (see
   Targets).
