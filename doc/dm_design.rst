@@ -381,6 +381,10 @@ Its outputs are ``<unit>_valid``, ``<unit>_data``, ``<unit>_ctx``,
 red-blue write the next ring (their ``_valid`` is its ``src_valid``), so
 ``_eof`` is left unconnected there.
 
+Green and red-blue share ``stn_dm_stage_side``, which carries the framing flags
+through their seven stages and picks the Bayer phase and threshold of each
+beat's context.
+
 ================== =============== ==========================================================
 Unit               Output pixel    Format
 ================== =============== ==========================================================

@@ -13,6 +13,7 @@ rtl/units/stn_snr_tree.v
 rtl/units/stn_dm_regs.v
 rtl/units/stn_dm_ring_sched.v
 rtl/units/stn_dm_ring.v
+rtl/units/stn_dm_stage_side.v
 rtl/units/stn_dm_green.v
 rtl/units/stn_dm_rb.v
 rtl/units/stn_dm_chroma_tap.v

@@ -81,72 +81,42 @@ module stn_dm_green #(
     output wire [DM_PPC-1:0] green_stat_h;
     output wire [DM_PPC-1:0] green_stat_v;
 
-    // FRAMING
-    reg [S_OUT:S_IN] valid_q;
-    reg [S_OUT:S_IN] sof_q;
-    reg [S_OUT:S_IN] eol_q;
-    reg [S_OUT:S_IN] eof_q;
-    reg [S_OUT:S_IN] flag_q;
-    reg [S_CUR:S_IN] sol_q;
-    reg [S_OUT:S_IN] ctx_q;
-    reg [S_CUR:S_IN] odd_q;
+    // FRAMING AND CONTEXT FIELDS
+    wire sol_s2;
+    wire eol_s2;
+    wire odd_s2;
+    wire [1:0] phase_s2;
+    wire [DM_GRAD_W-1:0] thr_s4;
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            valid_q <= {LATENCY{1'b0}};
-            sof_q   <= {LATENCY{1'b0}};
-            eol_q   <= {LATENCY{1'b0}};
-            eof_q   <= {LATENCY{1'b0}};
-            flag_q  <= {LATENCY{1'b0}};
-            sol_q   <= {S_CUR{1'b0}};
-        end else begin
-            valid_q <= {valid_q[S_OUT-1:S_IN], ring_valid};
-            sof_q   <= {sof_q[S_OUT-1:S_IN], ring_valid & ring_sof};
-            eol_q   <= {eol_q[S_OUT-1:S_IN], ring_valid & ring_eol};
-            eof_q   <= {eof_q[S_OUT-1:S_IN], ring_valid & ring_eof};
-            flag_q  <= {flag_q[S_OUT-1:S_IN], ring_valid & ring_flag};
-            sol_q   <= {sol_q[S_CUR-1:S_IN], ring_valid & ring_sol};
-        end
-    end
+    stn_dm_stage_side #(
+        .LATENCY(LATENCY)
+    ) u_side (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .regs_cfg (regs_cfg),
+        .in_valid (ring_valid),
+        .in_ctx   (ring_ctx),
+        .in_sof   (ring_sof),
+        .in_sol   (ring_sol),
+        .in_eol   (ring_eol),
+        .in_eof   (ring_eof),
+        .in_flag  (ring_flag),
+        .in_odd   (ring_odd),
+        .sol_s2   (sol_s2),
+        .eol_s2   (eol_s2),
+        .odd_s2   (odd_s2),
+        .phase_s2 (phase_s2),
+        .thr_s4   (thr_s4),
+        .out_valid(green_valid),
+        .out_ctx  (green_ctx),
+        .out_sof  (green_sof),
+        .out_eol  (green_eol),
+        .out_eof  (green_eof),
+        .out_flag (green_flag)
+    );
 
-    always @(posedge clk) begin
-        ctx_q <= {ctx_q[S_OUT-1:S_IN], ring_ctx};
-        odd_q <= {odd_q[S_CUR-1:S_IN], ring_odd};
-    end
-
-    assign green_valid      = valid_q[S_OUT];
-    assign green_ctx        = ctx_q[S_OUT];
-    assign green_sof        = sof_q[S_OUT];
-    assign green_eol        = eol_q[S_OUT];
-    assign green_eof        = eof_q[S_OUT];
-    assign green_flag       = flag_q[S_OUT];
-    assign green_stat_valid = valid_q[S_OUT];
-    assign green_stat_ctx   = ctx_q[S_OUT];
-
-    // CONTEXT FIELDS
-    // The phase and threshold are picked once per beat at the input and follow it
-    // down the pipeline. The threshold is copied per pixel one stage before the
-    // compare to keep its fan-out off the compare path.
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [DM_CFG_W-1:0] cfg_ctx0 = regs_cfg[0+:DM_CFG_W];
-    wire [DM_CFG_W-1:0] cfg_ctx1 = regs_cfg[DM_CFG_W+:DM_CFG_W];
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    reg [1:0] phase_s1;
-    reg [1:0] phase_s2;
-    reg [DM_GRAD_W-1:0] thr_s1;
-    reg [DM_GRAD_W-1:0] thr_s2;
-    reg [DM_GRAD_W-1:0] thr_s3;
-    reg [DM_GRAD_W-1:0] thr_s4;
-
-    always @(posedge clk) begin
-        phase_s1 <= ring_ctx ? cfg_ctx1[DM_CFG_PHASE_LSB+:2] : cfg_ctx0[DM_CFG_PHASE_LSB+:2];
-        thr_s1   <= ring_ctx ? cfg_ctx1[DM_CFG_T_LSB+:DM_GRAD_W] : cfg_ctx0[DM_CFG_T_LSB+:DM_GRAD_W];
-        phase_s2 <= phase_s1;
-        thr_s2   <= thr_s1;
-        thr_s3   <= thr_s2;
-        thr_s4   <= thr_s3;
-    end
+    assign green_stat_valid = green_valid;
+    assign green_stat_ctx   = green_ctx;
 
     // BEAT REGISTERS
     reg [ROWS*ROW_W-1:0] data_s1;
@@ -178,10 +148,10 @@ module stn_dm_green #(
 
             if (REL < 0) begin : g_left
                 wire [PIX_W-1:0] mirrored = span[(MIRROR+REACH)*PIX_W+:PIX_W];
-                assign ext_row[col*PIX_W+:PIX_W] = sol_q[S_CUR] ? mirrored : plain;
+                assign ext_row[col*PIX_W+:PIX_W] = sol_s2 ? mirrored : plain;
             end else if (REL >= DM_PPC) begin : g_right
                 wire [PIX_W-1:0] mirrored = span[(MIRROR+REACH)*PIX_W+:PIX_W];
-                assign ext_row[col*PIX_W+:PIX_W] = eol_q[S_CUR] ? mirrored : plain;
+                assign ext_row[col*PIX_W+:PIX_W] = eol_s2 ? mirrored : plain;
             end else begin : g_inner
                 assign ext_row[col*PIX_W+:PIX_W] = plain;
             end
@@ -215,7 +185,7 @@ module stn_dm_green #(
             reg chroma_s3;
 
             always @(posedge clk) begin
-                chroma_s3 <= (odd_q[S_CUR] ^ phase_s2[1]) == (COL_ODD ^ phase_s2[0]);
+                chroma_s3 <= (odd_s2 ^ phase_s2[1]) == (COL_ODD ^ phase_s2[0]);
             end
 
             // SECOND DIFFERENCES AND NEIGHBOUR PAIRS

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/unit
+rtl/units/stn_dm_stage_side.v
 rtl/units/stn_dm_green.v
 rtl/units/stn_dm_rb.v
 dv/checkers/stn_dm_color_chk.sv
