@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-import argparse
-import json
 import os
 import sys
 
@@ -18,64 +16,19 @@ ROWS_IN_BEFORE_OUT = 7           # output row r waits for input row min(r + 7, H
 ROWS_IN_FLIGHT = 10              # unstalled flow: output row r leaves while input row r + 10 arrives
 
 
-class DmCaseData:
-    def __init__(self, folder, use_model):
-        self.folder = folder
-        self.use_model = use_model
-        with open(os.path.join(folder, "config.json")) as handle:
-            self.config = json.load(handle)
-        self.ppc = self.config["build"]["PIXELS_PER_CLOCK"]
-        self.targets = self.config.get("targets", {})
-        data = np.load(os.path.join(folder, "model_frames.npz"))
-        self.meta = json.loads(str(data["meta"]))
-        self.arrays = data
-
-    def path(self, name):
-        return os.path.join(self.folder, name)
-
-    def array(self, index, name):
-        return self.arrays["f%d_%s" % (index, name)].astype(np.int64)
-
-    def output_beats(self):
-        """Received beats, or the expected ones when measuring the model"""
-        name = "expect.txt" if self.use_model else "out_beats.txt"
-        beats = []
-        with open(self.path(name)) as handle:
-            for line in handle:
-                fields = line.split()
-                if len(fields) == 3:
-                    beats.append((int(fields[0], 16), int(fields[1]), int(fields[2])))
-        return beats
+class DmCaseData(targets.CaseData):
+    def beat_pixels(self, data):
+        """(R, G, B) of every pixel of a beat"""
+        pixels = []
+        for i in range(self.ppc):
+            pixel = data >> (36 * i)
+            pixels.append((pixel & 0xFFF, (pixel >> 12) & 0xFFF, (pixel >> 24) & 0xFFF))
+        return pixels
 
     def output_frames(self):
         """(H, W, 3) RGB of every complete output frame"""
-        frames = []
-        rows = []
-        row = []
-        for data, tuser, tlast in self.output_beats():
-            if tuser and (rows or row):
-                frames.append(rows)
-                rows, row = [], []
-            for i in range(self.ppc):
-                pixel = data >> (36 * i)
-                row.append((pixel & 0xFFF, (pixel >> 12) & 0xFFF, (pixel >> 24) & 0xFFF))
-            if tlast:
-                rows.append(row)
-                row = []
-        if rows:
-            frames.append(rows)
-        images = []
-        for rows in frames:
-            if len({len(r) for r in rows}) != 1:
-                raise ValueError("ragged rows in the output")
-            images.append(np.array(rows, dtype=np.int64))
-        complete = [meta for meta in self.meta if not meta["partial"]]
-        if len(images) != len(complete):
-            raise ValueError("%d output frames, %d expected" % (len(images), len(complete)))
-        for image, meta in zip(images, complete):
-            if image.shape[:2] != (meta["cfg"]["height"], meta["cfg"]["width"]):
-                raise ValueError("output frame of %s, expected %dx%d" % (
-                    image.shape[:2], meta["cfg"]["height"], meta["cfg"]["width"]))
+        images = super().output_frames()
+        targets.check_frames(self, images)
         return images
 
     def row_times(self):
@@ -136,10 +89,6 @@ def transition_width(profile):
 
 # TARGETS
 
-def ready_drop(case):
-    return targets.ready_drop(case)
-
-
 def cpsnr_gain(case):
     target = case.targets["cpsnr"]
     outputs = case.output_frames()
@@ -149,7 +98,7 @@ def cpsnr_gain(case):
         truth = case.arrays["f%d_truth" % index].astype(np.float64)
         phase = case.meta[index]["cfg"]["phase"]
         block = cpsnr(outputs[index], truth)
-        reference = cpsnr(bilinear(case.array(index, "input"), phase), truth)
+        reference = cpsnr(bilinear(case.model_array(index, "input"), phase), truth)
         gain = block - reference
         passed &= gain >= target["gain"]
         texts.append("%s %.2f dB against bilinear %.2f dB (%+.2f)" % (name, block, reference, gain))
@@ -189,9 +138,9 @@ def accuracy(case):
     errors = []
     complete = [(index, meta) for index, meta in enumerate(case.meta) if not meta["partial"]]
     for image, (index, meta) in zip(outputs, complete):
-        expected = stn_dm_float.demosaic(case.array(index, "input"), meta["cfg"],
-                                         case.array(index, "green_decision"),
-                                         case.array(index, "diagonal"))
+        expected = stn_dm_float.demosaic(case.model_array(index, "input"), meta["cfg"],
+                                         case.model_array(index, "green_decision"),
+                                         case.model_array(index, "diagonal"))
         errors.append(np.abs(image - expected).reshape(-1))
     errors = np.concatenate(errors)
     mae = float(errors.mean())
@@ -237,31 +186,13 @@ def line_delay(case):
     return text, passed
 
 
-MEASURES = {"ready_drop": ready_drop, "cpsnr": cpsnr_gain, "chroma_noise": chroma_noise,
+MEASURES = {"ready_drop": targets.ready_drop, "cpsnr": cpsnr_gain, "chroma_noise": chroma_noise,
             "accuracy": accuracy, "line_delay": line_delay}
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Demosaic target measurements on testbench dumps")
-    parser.add_argument("case", help="case folder")
-    parser.add_argument("--measure", nargs="*", help="default: the case's own list")
-    parser.add_argument("--model", action="store_true",
-                        help="measure the bit-exact model's own output")
-    args = parser.parse_args()
-    case = DmCaseData(args.case, args.model)
-    names = args.measure or case.config.get("measure", [])
-    failed = 0
-    for name in names:
-        try:
-            text, passed = MEASURES[name](case)
-        except (OSError, ValueError, KeyError, IndexError) as error:
-            text, passed = "%s: cannot measure (%s)" % (name, error), False
-        print("%s %s" % (text, "PASS" if passed else "FAIL"))
-        failed += not passed
-    if not names:
-        print("no target measurement in this case FAIL")
-        failed = 1
-    sys.exit(1 if failed else 0)
+    targets.run_measures("Demosaic target measurements on testbench dumps",
+                         "measure the bit-exact model's own output", DmCaseData, MEASURES)
 
 
 if __name__ == "__main__":

@@ -19,11 +19,14 @@ class CaseData:
         with open(os.path.join(folder, "config.json")) as handle:
             self.config = json.load(handle)
         self.ppc = self.config["build"]["PIXELS_PER_CLOCK"]
-        self.search_range = self.config["build"]["SEARCH_RANGE"]
         self.targets = self.config.get("targets", {})
         data = np.load(os.path.join(folder, "model_frames.npz"))
         self.meta = json.loads(str(data["meta"]))
         self.arrays = data
+
+    @property
+    def search_range(self):
+        return self.config["build"]["SEARCH_RANGE"]
 
     def path(self, name):
         return os.path.join(self.folder, name)
@@ -42,6 +45,9 @@ class CaseData:
                     beats.append((int(fields[0], 16), int(fields[1]), int(fields[2])))
         return beats
 
+    def beat_pixels(self, data):
+        return [(data >> (12 * i)) & 0xFFF for i in range(self.ppc)]
+
     def output_frames(self):
         frames = []
         rows = []
@@ -50,7 +56,7 @@ class CaseData:
             if tuser and (rows or row):
                 frames.append(rows)
                 rows, row = [], []
-            row.extend((data >> (12 * i)) & 0xFFF for i in range(self.ppc))
+            row.extend(self.beat_pixels(data))
             if tlast:
                 rows.append(row)
                 row = []
@@ -85,9 +91,9 @@ def check_frames(case, outputs):
     if len(outputs) != len(frames):
         raise ValueError("%d output frames, %d expected" % (len(outputs), len(frames)))
     for image, meta in zip(outputs, frames):
-        if image.shape != (meta["cfg"]["height"], meta["cfg"]["width"]):
+        if image.shape[:2] != (meta["cfg"]["height"], meta["cfg"]["width"]):
             raise ValueError("output frame of %s, expected %dx%d" % (
-                image.shape, meta["cfg"]["height"], meta["cfg"]["width"]))
+                image.shape[:2], meta["cfg"]["height"], meta["cfg"]["width"]))
 
 
 # TARGETS
@@ -175,19 +181,18 @@ def motion(case):
 MEASURES = {"ready_drop": ready_drop, "variance": variance, "accuracy": accuracy, "motion": motion}
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Target measurements on testbench dumps")
+def run_measures(description, model_help, case_class, measures):
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("case", help="case folder")
     parser.add_argument("--measure", nargs="*", help="default: the case's own list")
-    parser.add_argument("--model", action="store_true",
-                        help="measure the reference model's own output and vectors")
+    parser.add_argument("--model", action="store_true", help=model_help)
     args = parser.parse_args()
-    case = CaseData(args.case, args.model)
+    case = case_class(args.case, args.model)
     names = args.measure or case.config.get("measure", [])
     failed = 0
     for name in names:
         try:
-            text, passed = MEASURES[name](case)
+            text, passed = measures[name](case)
         except (OSError, ValueError, KeyError, IndexError) as error:
             text, passed = "%s: cannot measure (%s)" % (name, error), False
         print("%s %s" % (text, "PASS" if passed else "FAIL"))
@@ -196,6 +201,11 @@ def main():
         print("no target measurement in this case FAIL")
         failed = 1
     sys.exit(1 if failed else 0)
+
+
+def main():
+    run_measures("Target measurements on testbench dumps",
+                 "measure the reference model's own output and vectors", CaseData, MEASURES)
 
 
 if __name__ == "__main__":
