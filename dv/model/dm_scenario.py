@@ -8,10 +8,11 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import gen_case  # noqa: E402
 import stn_dm_model as dm  # noqa: E402
 import stn_model as m  # noqa: E402
-from gen_case import W1C_REGISTERS, hex_width, merge_expect  # noqa: E402
-from scenario import CASE_DIR, TIMED_EVENTS, Scenario, Scenes, load_module  # noqa: E402
+from gen_case import hex_width, merge_expect, stim_lines, write_stimulus  # noqa: E402
+from scenario import Scenario, Scenes  # noqa: E402
 
 DEFAULT_PLUSARGS = {"sink_stall_pct": 0, "src_seed": 1, "sink_seed": 3, "watchdog": 200000}
 
@@ -189,22 +190,8 @@ class DmScenario(Scenario):
 
 # CASE FILES
 
-def scenario_path(name):
-    if os.path.isfile(name):
-        return name
-    path = os.path.join(CASE_DIR, name + ".py")
-    if os.path.isfile(path):
-        return path
-    raise SystemExit("no scenario named %s in dv/tests/cases" % name)
-
-
 def load_scenario(name):
-    path = scenario_path(name)
-    scenario = DmScenario(os.path.splitext(os.path.basename(path))[0])
-    load_module(path).build(scenario)
-    if not scenario.events or scenario.events[-1][0] != "E":
-        scenario.end()
-    return scenario
+    return gen_case.load_scenario(name, DmScenario, (".py",))
 
 
 # registers outside the snapshot, which a write may change while a frame start is pending
@@ -239,49 +226,13 @@ def simulate(scenario, events):
     return model, reads
 
 
+def uncertain_write(offset, beat):
+    """A write completing 0 or 1 clocks after a frame's first beat is first presented"""
+    return offset <= 1 and beat[2]
+
+
 def place_timed(events, choice):
-    """The events as the model takes them, with each timed write moved to the beat it is timed
-    on. A write completing 0 or 1 clocks after a frame's first beat is first presented may or
-    may not be in the snapshot, so it goes before the beat for choice 0 and after it for
-    choice 1."""
-    beats = [i for i, event in enumerate(events) if event[0] == "B"]
-    before, after = {}, {}
-    ambiguous = 0
-    seen_beats = 0
-    for event in events:
-        if event[0] == "B":
-            seen_beats += 1
-        if event[0] != "T":
-            continue
-        _, name, count, offset, kind, addr, data, _ = event
-        if kind != "W" or (addr & 0xFFC) in W1C_REGISTERS:
-            continue
-        if name not in ("present", "accept"):
-            raise m.ModelError("a timed write of 0x%03X must be timed on an input beat" % addr)
-        target = seen_beats + count
-        if target >= len(beats):
-            raise m.ModelError("timed write of 0x%03X after the last beat" % addr)
-        later = beats[target + 1:target + 1 + max(offset, 0)]
-        if any(events[i][2] for i in later):
-            raise m.ModelError("timed write of 0x%03X may land after the next frame start" % addr)
-        if name == "present" and offset < 0:
-            side = before
-        elif name == "present" and offset <= 1 and events[beats[target]][2]:
-            ambiguous += 1
-            side = before if choice == 0 else after
-        else:
-            side = after
-        side.setdefault(beats[target], []).append(("W", addr, data))
-    if ambiguous > 1:
-        raise m.ModelError("more than one timed write of uncertain effect")
-    placed = []
-    for index, event in enumerate(events):
-        if event[0] == "T":
-            continue
-        placed.extend(before.get(index, []))
-        placed.append(event)
-        placed.extend(after.get(index, []))
-    return placed, ambiguous
+    return gen_case.place_timed(events, choice, uncertain_write)
 
 
 def run_model(scenario):
@@ -296,71 +247,14 @@ def run_model(scenario):
     model.merged_expect = expect
 
     digits = hex_width(12 * scenario.build["PIXELS_PER_CLOCK"])
-    body = []
-    read_index = 0
-    for event in scenario.events:
-        kind = event[0]
-        if kind == "W":
-            line = "W %03x %08x" % (event[1], event[2])
-            if len(event) > 3 and event[3] != 0xF:
-                line += " %x" % event[3]
-            body.append(line)
-        elif kind == "R":
-            mask = event[2] & masks[read_index]
-            body.append("R %03x %08x %08x" % (event[1], reads[read_index] & mask, mask))
-            read_index += 1
-        elif kind == "B":
-            _, pixels, tuser, tlast, gap = event
-            data = 0
-            for index, pixel in enumerate(pixels):
-                data |= (pixel & 0xFFF) << (12 * index)
-            body.append("B %0*x %d %d %d" % (digits, data, tuser, tlast, gap))
-        elif kind == "I":
-            body.append("I %d" % event[1])
-        elif kind == "D":
-            body.append("D")
-        elif kind == "X":
-            body.append("X %d %d" % (event[1], event[2]) if event[2] else "X %d" % event[1])
-        elif kind == "T":
-            _, name, count, offset, access, addr, data, mask = event
-            line = "T %s %d %d %s %03x %08x" % (TIMED_EVENTS[name], count, offset, access, addr, data)
-            body.append(line + (" %08x" % mask if access == "R" else ""))
-        elif kind == "G":
-            body.append("G %d %d %d" % event[1:])
-        elif kind == "K":
-            body.append("K %d" % event[1])
-        elif kind == "H":
-            body.append("H %d %d" % event[1:])
-        elif kind == "E":
-            body.append("E")
-    return model, body
+    return model, stim_lines(scenario.events, reads, masks, digits)
 
 
 def write_case(scenario, model, stim, out, drain_marks=True):
-    os.makedirs(out, exist_ok=True)
     digits = hex_width(36 * scenario.build["PIXELS_PER_CLOCK"])
     config = {"case": scenario.name, "block": "dm", "build": scenario.build,
               "plusargs": scenario.plusargs}
-    if scenario.measure:
-        config["measure"] = scenario.measure
-    if scenario.targets:
-        config["targets"] = scenario.targets
-    with open(os.path.join(out, "config.json"), "w") as handle:
-        json.dump(config, handle, indent=2)
-        handle.write("\n")
-    with open(os.path.join(out, "stim.txt"), "w") as handle:
-        handle.write("\n".join(stim) + "\n")
-    with open(os.path.join(out, "expect.txt"), "w") as handle:
-        for item in model.merged_expect:
-            if item[0] == "A":
-                handle.write("A %d\n" % item[1])
-            elif item == "X":
-                handle.write("X\n")
-            elif item == "D":
-                if drain_marks:
-                    handle.write("D\n")
-            else:
-                handle.write("%0*x %d %d\n" % (digits, item[0], item[1], item[2]))
+    write_stimulus(scenario, model, stim, out, config, digits, drain_marks)
     save_frames(model, os.path.join(out, "model_frames.npz"), scenario.truth)
 
 

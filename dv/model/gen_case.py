@@ -12,20 +12,20 @@ import stn_model as m  # noqa: E402
 from scenario import CASE_DIR, TIMED_EVENTS, Scenario, load_module  # noqa: E402
 
 
-def scenario_path(name):
+def scenario_path(name, extensions=(".py", ".json")):
     if os.path.isfile(name):
         return name
-    for ext in (".py", ".json"):
+    for ext in extensions:
         path = os.path.join(CASE_DIR, name + ext)
         if os.path.isfile(path):
             return path
     raise SystemExit("no scenario named %s in dv/tests/cases" % name)
 
 
-def load_scenario(name):
-    path = scenario_path(name)
+def load_scenario(name, factory=Scenario, extensions=(".py", ".json")):
+    path = scenario_path(name, extensions)
     case = os.path.splitext(os.path.basename(path))[0]
-    scenario = Scenario(case)
+    scenario = factory(case)
     if path.endswith(".json"):
         with open(path) as handle:
             build_from_json(scenario, json.load(handle))
@@ -61,10 +61,15 @@ def hex_width(bits):
 W1C_REGISTERS = (m.REG_IRQ_STATUS, m.REG_ERR_STATUS)
 
 
-def place_timed(events, choice):
+def uncertain_write(offset, beat):
+    """A write completing in the cycle a frame's first beat is first presented"""
+    return offset == 0
+
+
+def place_timed(events, choice, uncertain=uncertain_write):
     """The events as the model takes them, with each timed write moved to the beat it is timed
-    on. A write completing in the cycle its frame's first beat is first presented may or may not
-    be in the snapshot, so it goes before the beat for choice 0 and after it for choice 1."""
+    on. A write that uncertain() names, given its offset and the beat, may or may not be in the
+    snapshot, so it goes before the beat for choice 0 and after it for choice 1."""
     beats = [i for i, event in enumerate(events) if event[0] == "B"]
     before, after = {}, {}
     ambiguous = 0
@@ -88,7 +93,7 @@ def place_timed(events, choice):
             raise m.ModelError("timed write of 0x%03X may land after the next frame start" % addr)
         if name == "present" and offset < 0:
             side = before
-        elif name == "present" and offset == 0:
+        elif name == "present" and uncertain(offset, events[beats[target]]):
             ambiguous += 1
             side = before if choice == 0 else after
         else:
@@ -149,6 +154,49 @@ def merge_expect(first, second):
     return first[:low] + [("A", high - low)] + first[low:high] + second[low:high] + first[high:]
 
 
+def stim_lines(events, reads, masks, digits):
+    """stim.txt lines of the events, each read expecting its model value under its mask"""
+    body = []
+    read_index = 0
+    for event in events:
+        kind = event[0]
+        if kind == "W":
+            line = "W %03x %08x" % (event[1], event[2])
+            if len(event) > 3 and event[3] != 0xF:
+                line += " %x" % event[3]
+            body.append(line)
+        elif kind == "R":
+            mask = event[2] & masks[read_index]
+            body.append("R %03x %08x %08x" % (event[1], reads[read_index] & mask, mask))
+            read_index += 1
+        elif kind == "B":
+            _, pixels, tuser, tlast, gap = event
+            data = 0
+            for index, pixel in enumerate(pixels):
+                data |= (pixel & 0xFFF) << (12 * index)
+            body.append("B %0*x %d %d %d" % (digits, data, tuser, tlast, gap))
+        elif kind == "I":
+            body.append("I %d" % event[1])
+        elif kind == "D":
+            body.append("D")
+        elif kind == "X":
+            presenting = len(event) > 2 and event[2]
+            body.append("X %d %d" % (event[1], event[2]) if presenting else "X %d" % event[1])
+        elif kind == "T":
+            _, name, count, offset, access, addr, data, mask = event
+            line = "T %s %d %d %s %03x %08x" % (TIMED_EVENTS[name], count, offset, access, addr, data)
+            body.append(line + (" %08x" % mask if access == "R" else ""))
+        elif kind == "G":
+            body.append("G %d %d %d" % event[1:])
+        elif kind == "K":
+            body.append("K %d" % event[1])
+        elif kind == "H":
+            body.append("H %d %d" % event[1:])
+        elif kind == "E":
+            body.append("E")
+    return body
+
+
 def run_model(scenario):
     placed, ambiguous = place_timed(scenario.events, 0)
     model, reads = simulate(scenario, placed)
@@ -166,56 +214,34 @@ def run_model(scenario):
     ppc = scenario.build["PIXELS_PER_CLOCK"]
     digits = hex_width(12 * ppc)
     head = []
-    body = []
-    read_index = 0
     for event in scenario.events:
         if event[0] == "Q":
             _, kind, addr, occurrence = event
             head.append("Q %s %x %d" % (kind, addr, occurrence))
-    for event in scenario.events:
-        kind = event[0]
-        if kind == "W":
-            body.append("W %03x %08x" % (event[1], event[2]))
-        elif kind == "R":
-            mask = event[2] & masks[read_index]
-            body.append("R %03x %08x %08x" % (event[1], reads[read_index] & mask, mask))
-            read_index += 1
-        elif kind == "B":
-            _, pixels, tuser, tlast, gap = event
-            data = 0
-            for index, pixel in enumerate(pixels):
-                data |= (pixel & 0xFFF) << (12 * index)
-            body.append("B %0*x %d %d %d" % (digits, data, tuser, tlast, gap))
-        elif kind == "I":
-            body.append("I %d" % event[1])
-        elif kind == "D":
-            body.append("D")
-        elif kind == "X":
-            body.append("X %d" % event[1])
-        elif kind == "T":
-            _, name, count, offset, access, addr, data, mask = event
-            line = "T %s %d %d %s %03x %08x" % (TIMED_EVENTS[name], count, offset, access, addr, data)
-            body.append(line + (" %08x" % mask if access == "R" else ""))
-        elif kind == "G":
-            body.append("G %d %d %d" % event[1:])
-        elif kind == "K":
-            body.append("K %d" % event[1])
-        elif kind == "H":
-            body.append("H %d %d" % event[1:])
-        elif kind == "E":
-            body.append("E")
+    body = stim_lines(scenario.events, reads, masks, digits)
     return model, head + body
 
 
 def write_case(scenario, model, stim, out, drain_marks=True):
-    os.makedirs(out, exist_ok=True)
     ppc = scenario.build["PIXELS_PER_CLOCK"]
-    digits = hex_width(12 * ppc)
     config = {
         "case": scenario.name,
         "build": scenario.build,
         "plusargs": scenario.plusargs,
     }
+    write_stimulus(scenario, model, stim, out, config, hex_width(12 * ppc), drain_marks)
+    with open(os.path.join(out, "mem_expect.txt"), "w") as handle:
+        for addr, value in model.merged_memory:
+            handle.write("%x %032x\n" % (addr, value))
+    with open(os.path.join(out, "model_vectors.txt"), "w") as handle:
+        for vector in model.vectors:
+            handle.write("%d %d %d %d %d\n" % vector)
+    save_frames(model, os.path.join(out, "model_frames.npz"))
+
+
+def write_stimulus(scenario, model, stim, out, config, digits, drain_marks):
+    """config.json, stim.txt and expect.txt of a case folder"""
+    os.makedirs(out, exist_ok=True)
     if scenario.measure:
         config["measure"] = scenario.measure
     if scenario.targets:
@@ -236,13 +262,6 @@ def write_case(scenario, model, stim, out, drain_marks=True):
                     handle.write("D\n")
             else:
                 handle.write("%0*x %d %d\n" % (digits, item[0], item[1], item[2]))
-    with open(os.path.join(out, "mem_expect.txt"), "w") as handle:
-        for addr, value in model.merged_memory:
-            handle.write("%x %032x\n" % (addr, value))
-    with open(os.path.join(out, "model_vectors.txt"), "w") as handle:
-        for vector in model.vectors:
-            handle.write("%d %d %d %d %d\n" % vector)
-    save_frames(model, os.path.join(out, "model_frames.npz"))
 
 
 def save_frames(model, path):
