@@ -296,25 +296,11 @@ def cfg_layout():
     fields = [("width", m.WIDTH_W), ("height", m.HEIGHT_W), ("phase", 2), ("chroma_en", 1),
               ("threshold", GRAD_W), ("csw", (CSW_N, 8)), ("cnoise", (CNOISE_N, 12)),
               ("crange", (CRANGE_N, 8))]
-    layout = []
-    lsb = 0
-    for name, size in fields:
-        layout.append((name, lsb, size))
-        lsb += size[0] * size[1] if isinstance(size, tuple) else size
-    return layout, lsb
+    return m.field_layout(fields)
 
 
 def cfg_pack(cfg):
-    layout, _ = cfg_layout()
-    value = 0
-    for name, lsb, size in layout:
-        if isinstance(size, tuple):
-            count, entry = size
-            for index in range(count):
-                value |= (int(cfg[name][index]) & ((1 << entry) - 1)) << (lsb + index * entry)
-        else:
-            value |= (int(cfg[name]) & ((1 << size) - 1)) << lsb
-    return value
+    return m.pack_fields(cfg_layout()[0], cfg)
 
 
 # REGISTERS
@@ -422,6 +408,8 @@ class DmModel(m.TnrModel):
     """Ports-level model of stn_dm_top. The ingress rules (frame starts, short and long lines,
     missing and early starts, dropped frames) are inherited from the stn_top model."""
 
+    PIXEL_BITS = 36
+
     def __init__(self, build=None):
         self.build = dict(DEFAULT_BUILD)
         self.build.update(build or {})
@@ -493,17 +481,8 @@ class DmModel(m.TnrModel):
         frame.partial = True
         self.frames.append(frame)
 
-    def emit(self, frame, rows):
-        rgb = frame.result.rgb
-        ppc = self.ppc
-        for y in range(rows):
-            for x in range(0, frame.width, ppc):
-                data = 0
-                for i in range(ppc):
-                    data |= pack_pixel(*rgb[y, x + i]) << (36 * i)
-                first = int(y == 0 and x == 0)
-                last = int(x + ppc == frame.width)
-                self.expect.append((data, first, last))
+    def pixel_word(self, frame, y, x):
+        return pack_pixel(*frame.result.rgb[y, x])
 
     def latch(self, frame):
         res = frame.result

@@ -375,26 +375,17 @@ def beat_value(beat_bytes):
 
 # FRAME CONTEXT
 
-def cfg_layout(addr_width):
-    """(name, lsb, width) of every field of one context"""
-    fields = [("width", WIDTH_W), ("height", HEIGHT_W), ("phase", 2), ("spatial_en", 1),
-              ("temporal_en", 1), ("force_zero", 1), ("scene_cut", 1), ("motion_shift", SHIFT_W),
-              ("zero_bias", BIAS_W), ("seq", FSEQ_W), ("ref_present", 1), ("ref_valid", 1),
-              ("missing_sof", 1), ("base0", addr_width), ("base1", addr_width)]
+def field_layout(fields):
+    """(name, lsb, width or (count, width)) of fields packed upwards from bit 0, and the total width"""
     layout = []
     lsb = 0
     for name, size in fields:
         layout.append((name, lsb, size))
-        lsb += size
-    for name, count, size in [("spatial_w", SPATIAL_N, 8), ("noise", NOISE_N, 12),
-                              ("range", RANGE_N, 8), ("motion", MOTION_N, 8)]:
-        layout.append((name, lsb, (count, size)))
-        lsb += count * size
+        lsb += size[0] * size[1] if isinstance(size, tuple) else size
     return layout, lsb
 
 
-def cfg_pack(cfg, addr_width=32):
-    layout, _ = cfg_layout(addr_width)
+def pack_fields(layout, cfg):
     value = 0
     for name, lsb, size in layout:
         if isinstance(size, tuple):
@@ -404,6 +395,21 @@ def cfg_pack(cfg, addr_width=32):
         else:
             value |= (int(cfg[name]) & ((1 << size) - 1)) << lsb
     return value
+
+
+def cfg_layout(addr_width):
+    """(name, lsb, width) of every field of one context"""
+    fields = [("width", WIDTH_W), ("height", HEIGHT_W), ("phase", 2), ("spatial_en", 1),
+              ("temporal_en", 1), ("force_zero", 1), ("scene_cut", 1), ("motion_shift", SHIFT_W),
+              ("zero_bias", BIAS_W), ("seq", FSEQ_W), ("ref_present", 1), ("ref_valid", 1),
+              ("missing_sof", 1), ("base0", addr_width), ("base1", addr_width),
+              ("spatial_w", (SPATIAL_N, 8)), ("noise", (NOISE_N, 12)), ("range", (RANGE_N, 8)),
+              ("motion", (MOTION_N, 8))]
+    return field_layout(fields)
+
+
+def cfg_pack(cfg, addr_width=32):
+    return pack_fields(cfg_layout(addr_width)[0], cfg)
 
 
 def cfg_width(addr_width=32):
@@ -567,6 +573,8 @@ class Frame:
 class TnrModel:
     """Ports-level model of the block. Feed it the stimulus events in order;
     it builds the expected output beats, memory and register values."""
+
+    PIXEL_BITS = 12                  # output pixel width in tdata
 
     def __init__(self, build=None):
         self.build = dict(DEFAULT_BUILD)
@@ -798,14 +806,16 @@ class TnrModel:
                                      2 * int(res.dx[k, j]), poisoned))
         self.global_block_row += rows
 
+    def pixel_word(self, frame, y, x):
+        return int(frame.result.out[y, x])
+
     def emit(self, frame, rows):
-        out = frame.result.out
         ppc = self.ppc
         for y in range(rows):
             for x in range(0, frame.width, ppc):
                 data = 0
                 for i in range(ppc):
-                    data |= int(out[y, x + i]) << (12 * i)
+                    data |= self.pixel_word(frame, y, x + i) << (self.PIXEL_BITS * i)
                 first = int(y == 0 and x == 0)
                 last = int(x + ppc == frame.width)
                 self.expect.append((data, first, last))
