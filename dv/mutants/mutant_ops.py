@@ -42,6 +42,7 @@ UNIT_TESTS = {
     "stn_dm_ring": "unit/dm_ring",
     "stn_dm_green": "unit/dm_color",
     "stn_dm_rb": "unit/dm_color",
+    "stn_dm_stage_side": "unit/dm_color",
     "stn_dm_chroma": "unit/dm_chroma",
     "stn_dm_out": "unit/dm_chroma",
     "stn_dm_regs": "dm_illegal_geometry_twice",
