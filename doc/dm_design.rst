@@ -180,9 +180,9 @@ beat of output row r is accepted exactly 10·W/P + 61 clocks after the first
 beat of input row r at P = 4, and 10·W/P + 62 clocks at P = 2. The clocks
 beyond the 10 rows are spent in the ingress, the three rings and the three
 stages. The extra clock at P = 2 is the chroma filter's wait for a second
-beat to its right (Pipeline latency). Under
-backpressure or blanking the delay only grows, and output row r never starts
-before input row min(r + 7, H − 1) of its frame is in.
+beat to its right (Pipeline latency). Blanking and backpressure add to the
+delay, and output row r never starts before input row min(r + 7, H − 1) of
+its frame is in.
 
 Row flow
 --------
