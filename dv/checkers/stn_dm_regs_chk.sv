@@ -42,13 +42,20 @@ module stn_dm_regs_chk #(
     // OPEN CONTEXTS FROM THE PORTS
     reg [NUM_CTX-1:0] open_q;
     reg next_q;
+    reg waited_q;  // the pending start has seen its context still open
     wire grant = regs_sof_ack && !regs_sof_drop;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            open_q <= {NUM_CTX{1'b0}};
-            next_q <= 1'b0;
+            open_q   <= {NUM_CTX{1'b0}};
+            next_q   <= 1'b0;
+            waited_q <= 1'b0;
         end else begin
+            if (regs_sof_ack) begin
+                waited_q <= 1'b0;
+            end else if (ing_sof_req && open_q[next_q]) begin
+                waited_q <= 1'b1;
+            end
             if (grant) begin
                 open_q[regs_sof_ctx] <= 1'b1;
                 next_q <= !regs_sof_ctx;
@@ -117,10 +124,10 @@ module stn_dm_regs_chk #(
     cover property (@(posedge clk) disable iff (!rst_n) regs_sof_ack && regs_sof_drop);
 
     c_grant_wait :
-    cover property (@(posedge clk) disable iff (!rst_n) ing_sof_req && open_q[next_q] ##1 grant);
+    cover property (@(posedge clk) disable iff (!rst_n) waited_q && grant);
 
-    c_close_grant :
-    cover property (@(posedge clk) disable iff (!rst_n) out_frame_done && grant);
+    c_close_while_waiting :
+    cover property (@(posedge clk) disable iff (!rst_n) out_frame_done && ing_sof_req && open_q[next_q]);
 
     c_slverr :
     cover property (@(posedge clk) disable iff (!rst_n) pslverr);
