@@ -214,7 +214,8 @@ illegal geometry, CONFIG_ERR, no context taken       dm_illegal_geometry_twice,
                                                      dm_build_width256
 reset mid traffic, source running through it         dm_reset_mid_traffic
 STAT_GREEN_H, STAT_GREEN_V, STAT_FLAGGED             every ``check_results``
-downstream backpressure                              dm_ready70, sink stalls in seven cases
+downstream backpressure, output FIFO full            dm_ready70, dm_long_stalls, sink
+                                                     stalls in seven cases
 back-to-back frames with no blanking                 dm_no_blanking, dm_throughput_target
 full rate at H ≥ 12 and the longest stage latency    dm_full_rate_limits
 line delay, output row r after input row             dm_line_delay, dm_line_delay_ppc2
