@@ -142,26 +142,27 @@ routed layout, in ps. Measured by ``make pnr`` (``PNR_LAYOUT=units``) and
 ======================== ============================= =============================
 Figure                   units (sign-off)              default (flat)
 ======================== ============================= =============================
-Cells, without fill      540,506                       519,477
-Hold buffers             62,733                        66,005
+Cells, without fill      521,426                       519,477
+Hold buffers             62,850                        66,005
 Macros                   57                            57
-Cell area                228,003 µm² (macros 159,152)  226,139 µm² (macros 159,152)
-Die                      490,538 µm²                   486,388 µm²
+Cell area                227,627 µm² (macros 159,152)  226,139 µm² (macros 159,152)
+Die                      490,557 µm²                   486,388 µm²
 Utilization              47.0%                         47.1%
 Router DRC violations    0                             0
-Unrouted nets            0 of 545,770                  0 of 527,586
+Unrouted nets            0 of 547,751                  0 of 527,586
 Data ports with min and  587 of 587                    587 of 587
 max delays
-WC setup, hold slack     +359.9, +49.4                 +419.9, +52.4
-BC setup, hold slack     +1,370.0, +11.5               +1,383.0, +13.4
+WC setup, hold slack     +400.3, +40.8                 +419.9, +52.4
+BC setup, hold slack     +1,507.0, +15.5               +1,383.0, +13.4
 Failing endpoints        0                             0
-Flow time                11.5 min                      16.8 min
+Flow time                13.9 min                      16.8 min
 ======================== ============================= =============================
 
 The ``units`` layout ran once through ``make pnr`` from an empty build
-folder, and the report check and every sign-off check passed in that run.
-Its worst setup path at WC is the APB read from ``paddr[5]`` into
-``u_regs/prdata_q``.
+folder on the release RTL, and the report check and every sign-off check
+passed in that run. An earlier ``units`` layout of the same spatial filter
+split, before the ingress took its geometry port, gave +359.9 and +49.4 ps at
+WC and +1,370.0 and +11.5 ps at BC.
 
 The clock tree of the flat layout reaches the registers 626 to 652 ps after
 the clock port, with 25.6 ps of skew. The worst setup path at WC starts at
