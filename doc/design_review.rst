@@ -136,3 +136,39 @@ D4   Back-to-back frames of H ≤ 8 need a third context, and    low      Full r
      rows of fewer beats than a stage's latency wait for the           longest stage latency; smaller frames run slower.          the limits in the README
      row above to leave the previous stage.
 ==== ========================================================= ======== ========================================================== ==========================================
+
+Review of the HDR merge plan
+----------------------------
+
+The HDR merge plan was reviewed from the requirements and its own plan before
+its RTL was written, by working concrete cases through it. Each finding was
+checked and the plan changed. The HDR merge design specification carries the
+fix, and H5 changed the throughput target's conditions.
+
+==== ========================================================= ======== ========================================================== ==========================================
+#    Failing case                                              Severity Fix                                                        Covered by
+==== ========================================================= ======== ========================================================== ==========================================
+H1   LG's frame start comes 3 rows after HG's, beyond          high     A late partner never gets a pair of its own. A start of    hdr_late_partner_outside,
+     PAIR_WINDOW. Pair k runs HG alone, LG's late start opens           the absent stream while the other stream has written fewer hdr_persistent_skew, hdr_frame_lost_hg,
+     pair k+1 alone, and the streams alternate for good as              than H/2 rows of the pair belongs to that pair and its     hdr_frame_lost_lg; a_late_skip in
+     flagged single-stream frames, each input held half the             frame is discarded at full rate. Later starts pair as      stn_hdr_regs_chk
+     time.                                                              usual.
+H2   LG sends a frame start and 10 rows, then stops. The read  high     When one stream is held by its full ring and the other has hdr_silent_hg, hdr_silent_lg,
+     side waits for LG row 10, HG fills its ring and is held,           had nothing to write for PAIR_WINDOW clocks, the silent    hdr_both_idle; a_silent_end in
+     and there is no output, error or frame done.                       stream's frame ends as on an early start of frame: its     stn_hdr_regs_chk
+                                                                        rows are padded and flagged and SILENT is set.
+H3   R = 5.3 with 8 fraction bits is 0.015% high: 3.1 DN at LG medium   R has 16 fraction bits. The linearity case generates LG    hdr_linearity_target
+     full scale plus 2.65 DN of LG step and rounding, 6.3 DN            with the exact ratio and programs the nearest register
+     against a bound of 3.65.                                           value.
+H4   The motion-off half of the ghost target with a 64 x 64    medium   The object is a bar 8 pixels wide and 64 rows tall,        hdr_ghost_target
+     object: where HG shows the object HG clips and the output          displaced 8 pixels across its width, so the captures
+     is LG anyway, so about 91% pass with motion off and below          disagree on 30% of the moving region.
+     80% fails for any design.
+H5   No blanking with a random skew per row: gap-free streams  medium   One skew per run, drawn from 0 to 1 row, in each direction hdr_throughput_target (six seeds, three
+     keep a fixed skew, and changing it needs idle clocks,              and over several seeds, streams otherwise gap-free.        per direction)
+     which breaks the no-blanking condition and the 4 px/clk
+     output.
+H6   Rows of a stream could enter its ring before its pair has medium   A frame start that opens a pair waits at its ingress for a hdr_context_wait, hdr_small_frames;
+     a context, framed with live geometry that the pair's               context, as in the other blocks, and the joining stream    a_row_after_grant in stn_hdr_regs_chk
+     later copy may change.                                             takes the pair's context.
+==== ========================================================= ======== ========================================================== ==========================================
