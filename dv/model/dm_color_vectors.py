@@ -114,10 +114,39 @@ def rb_row(raw, green8, odd, phase, threshold, counts):
         def diff(dy, dx):
             return 8 * pix(dy, dx) - grn8(dy, dx)
 
+        def pair(first, second):
+            # a pair whose differences disagree by more than 512 DN takes the side nearer in G
+            if abs(diff(*first) - diff(*second)) <= 4096:
+                return diff(*first) + diff(*second), False
+            near_first = abs(grn(*first) - grn(0, 0))
+            near_second = abs(grn(*second) - grn(0, 0))
+            if near_first < near_second:
+                counts["rb split first"] += 1
+                return 2 * diff(*first), True
+            if near_second < near_first:
+                counts["rb split second"] += 1
+                return 2 * diff(*second), True
+            counts["rb split mean"] += 1
+            return diff(*first) + diff(*second), True
+
+        def limit(value, split, positions):
+            if not split:
+                return value
+            samples = [pix(*p) for p in positions]
+            low = (8 * min(samples) + 1 - grn8(0, 0)) >> 1
+            high = (8 * max(samples) + 1 - grn8(0, 0)) >> 1
+            if value < low:
+                counts["rb limited low"] += 1
+            if value > high:
+                counts["rb limited high"] += 1
+            return min(max(value, low), high)
+
         site = color(phase, odd, x)
         if site == "G":
-            along_row = (diff(0, -1) + diff(0, 1) + 2) >> 2
-            along_col = (diff(-1, 0) + diff(1, 0) + 2) >> 2
+            total, split = pair((0, -1), (0, 1))
+            along_row = limit((total + 2) >> 2, split, [(0, -1), (0, 1)])
+            total, split = pair((-1, 0), (1, 0))
+            along_col = limit((total + 2) >> 2, split, [(-1, 0), (1, 0)])
             if color(phase, odd, x + 1) == "R":
                 red, blue = along_row, along_col
             else:
@@ -125,17 +154,18 @@ def rb_row(raw, green8, odd, phase, threshold, counts):
         else:
             grad_1 = abs(pix(-1, -1) - pix(1, 1)) + abs(2 * grn(0, 0) - grn(-1, -1) - grn(1, 1))
             grad_2 = abs(pix(-1, 1) - pix(1, -1)) + abs(2 * grn(0, 0) - grn(-1, 1) - grn(1, -1))
-            sum_1 = diff(-1, -1) + diff(1, 1)
-            sum_2 = diff(-1, 1) + diff(1, -1)
+            sum_1, split_1 = pair((-1, -1), (1, 1))
+            sum_2, split_2 = pair((-1, 1), (1, -1))
             if grad_1 + threshold < grad_2:
-                other = (sum_1 + 2) >> 2
+                other, split = (sum_1 + 2) >> 2, split_1
                 counts["rb diagonal 1"] += 1
             elif grad_2 + threshold < grad_1:
-                other = (sum_2 + 2) >> 2
+                other, split = (sum_2 + 2) >> 2, split_2
                 counts["rb diagonal 2"] += 1
             else:
-                other = (sum_1 + sum_2 + 4) >> 3
+                other, split = (sum_1 + sum_2 + 4) >> 3, split_1 or split_2
                 counts["rb diagonal mean"] += 1
+            other = limit(other, split, [(-1, -1), (1, 1), (-1, 1), (1, -1)])
             own = (diff(0, 0) + 1) >> 1
             if site == "R":
                 red, blue = own, other
@@ -317,7 +347,8 @@ def required_bins(unit):
                  "green clamped, 15 bits"]
     else:
         bins += ["rb site R", "rb site B", "rb site G", "rb diagonal 1", "rb diagonal 2", "rb diagonal mean",
-                 "rb rounding tie"]
+                 "rb rounding tie", "rb split first", "rb split second", "rb split mean", "rb limited low",
+                 "rb limited high"]
     return bins
 
 

@@ -270,6 +270,7 @@ def save_frames(model, path, truth):
         arrays[key + "flags"] = res.flags
         arrays[key + "green_decision"] = res.green_decision.astype(np.int8)
         arrays[key + "diagonal"] = res.diagonal.astype(np.int8)
+        arrays[key + "pairs"] = res.pairs.astype(np.int8)
         meta.append({"number": frame.number, "partial": frame.partial, "cfg": frame.cfg,
                      "status": getattr(frame, "status", 0)})
     for index, rgb in truth.items():

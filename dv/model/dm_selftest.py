@@ -171,9 +171,11 @@ def red_blue_cases():
     green8[4, 4] = 9600
     green8[3, 3] = 13596
     cr, cb, decision = dm.red_blue(raw, green8, 0, 0)
-    # D8(3, 3) = 8080 - 13596 = -5516, D8(5, 5) = 240: (-5276 + 2) >> 2 = -1319
+    # D8(3, 3) = 8080 - 13596 = -5516 and D8(5, 5) = 240 differ by more than 4096, so the
+    # pair splits and G(5, 5) = 1000, nearer G = 1200 than 1700, counts twice:
+    # (480 + 2) >> 2 = 120, inside the limits -760 and 1200 of the raw range 1010..1500
     check("rb diagonal with G", [cr[4, 4], cb[4, 4], decision[4, 4]],
-          [0, -1319, dm.DIAG_FIRST])
+          [0, 120, dm.DIAG_FIRST])
     # the second diagonal, at a B site of BGGR (4, 4): (800 + 4000 + 2) >> 2 = 1200
     raw = np.full((height, width), 1000, dtype=np.int64)
     green8 = np.full((height, width), 8000, dtype=np.int64)
@@ -190,6 +192,36 @@ def red_blue_cases():
     green8[4, 4] = 8003
     cr, cb, decision = dm.red_blue(raw, green8, 0, 10)
     check("rb negative halves", [cr[4, 4], cb[4, 4], decision[4, 4]], [-1, -7, dm.DIAG_MEAN])
+
+
+def red_blue_split_cases():
+    # G site (2, 3) of RGGB, a red row: R at (2, 2) and (2, 4), B at (1, 3) and (3, 3)
+    height, width = 8, 16
+    raw = np.full((height, width), 1000, dtype=np.int64)
+    green8 = np.full((height, width), 8000, dtype=np.int64)
+    # D8 = 0 and 4096 differ by exactly 4096: the mean (4096 + 2) >> 2 = 1024
+    raw[2, 4] = 1512
+    cr, cb, decision, pairs = dm.red_blue_pairs(raw, green8, 0, 0)
+    check("rb split bound", [cr[2, 3], pairs[2, 3]], [1024, dm.PAIR_NEAR])
+    # D8 = 4097 splits, and G(2, 2) = G(2, 4) = 1000 are as near: (4097 + 2) >> 2 = 1024,
+    # inside the limits (8000 + 1 - 8000) >> 1 = 0 and (12096 + 1 - 8000) >> 1 = 2048
+    green8[2, 4] = 7999
+    cr, cb, decision, pairs = dm.red_blue_pairs(raw, green8, 0, 0)
+    check("rb split tie", [cr[2, 3], pairs[2, 3]], [1024, dm.PAIR_MEAN])
+    # center G = 200: the left side with G = 100 is nearer than the right with G = 3000, and
+    # D8 = 8000 - 800 = 7200 counts twice, (14400 + 2) >> 2 = 3600, above the upper limit
+    # (8000 + 1 - 1600) >> 1 = 3200
+    raw[2, 3], green8[2, 3] = 200, 1600
+    green8[2, 2] = 800
+    raw[2, 4], green8[2, 4] = 300, 24000
+    cr, cb, decision, pairs = dm.red_blue_pairs(raw, green8, 0, 0)
+    check("rb split first limited", [cr[2, 3], pairs[2, 3]], [3200, dm.PAIR_FIRST])
+    # center G = 3000 and the right side G = 3100 nearer: D8 = 2400 - 24800 = -22400 counts
+    # twice, (-44800 + 2) >> 2 = -11200, below the lower limit (2400 + 1 - 24000) >> 1 = -10800
+    raw[2, 3], green8[2, 3] = 3000, 24000
+    green8[2, 4] = 24800
+    cr, cb, decision, pairs = dm.red_blue_pairs(raw, green8, 0, 0)
+    check("rb split second limited", [cr[2, 3], pairs[2, 3]], [-10800, dm.PAIR_SECOND])
 
 
 def red_blue_mirror_cases():
@@ -375,14 +407,35 @@ def scalar_demosaic(raw, cfg):
     def d_at(y, x):
         return 8 * i_at(y, x) - int(green8[mirror(y, height), mirror(x, width)])
 
+    def pair(y, x, first, second):
+        a, b = (y + first[0], x + first[1]), (y + second[0], x + second[1])
+        if abs(d_at(*a) - d_at(*b)) <= 4096:
+            return d_at(*a) + d_at(*b), False
+        near_a, near_b = abs(g_at(*a) - g_at(y, x)), abs(g_at(*b) - g_at(y, x))
+        if near_a < near_b:
+            return 2 * d_at(*a), True
+        if near_b < near_a:
+            return 2 * d_at(*b), True
+        return d_at(*a) + d_at(*b), True
+
+    def limit(y, x, value, split, positions):
+        if not split:
+            return value
+        samples = [i_at(y + dy, x + dx) for dy, dx in positions]
+        low = (8 * min(samples) + 1 - int(green8[y, x])) >> 1
+        high = (8 * max(samples) + 1 - int(green8[y, x])) >> 1
+        return min(max(value, low), high)
+
     cr = np.zeros((height, width), dtype=np.int64)
     cb = np.zeros((height, width), dtype=np.int64)
     for y in range(height):
         for x in range(width):
             color = color_of(phase, y, x)
             if color == "G":
-                row = (d_at(y, x - 1) + d_at(y, x + 1) + 2) >> 2
-                column = (d_at(y - 1, x) + d_at(y + 1, x) + 2) >> 2
+                s, split = pair(y, x, (0, -1), (0, 1))
+                row = limit(y, x, (s + 2) >> 2, split, [(0, -1), (0, 1)])
+                s, split = pair(y, x, (-1, 0), (1, 0))
+                column = limit(y, x, (s + 2) >> 2, split, [(-1, 0), (1, 0)])
                 if color_of(phase, y, x + 1) == "R":
                     cr[y, x], cb[y, x] = row, column
                 else:
@@ -392,14 +445,15 @@ def scalar_demosaic(raw, cfg):
                 2 * g_at(y, x) - g_at(y - 1, x - 1) - g_at(y + 1, x + 1))
             d2 = abs(i_at(y - 1, x + 1) - i_at(y + 1, x - 1)) + abs(
                 2 * g_at(y, x) - g_at(y - 1, x + 1) - g_at(y + 1, x - 1))
-            s1 = d_at(y - 1, x - 1) + d_at(y + 1, x + 1)
-            s2 = d_at(y - 1, x + 1) + d_at(y + 1, x - 1)
+            s1, split1 = pair(y, x, (-1, -1), (1, 1))
+            s2, split2 = pair(y, x, (-1, 1), (1, -1))
             if d1 + t < d2:
-                across = (s1 + 2) >> 2
+                across, split = (s1 + 2) >> 2, split1
             elif d2 + t < d1:
-                across = (s2 + 2) >> 2
+                across, split = (s2 + 2) >> 2, split2
             else:
-                across = (s1 + s2 + 4) >> 3
+                across, split = (s1 + s2 + 4) >> 3, split1 or split2
+            across = limit(y, x, across, split, [(-1, -1), (1, 1), (-1, 1), (1, -1)])
             own = (d_at(y, x) + 1) >> 1
             if color == "R":
                 cr[y, x], cb[y, x] = own, across
@@ -481,7 +535,7 @@ def float_cases():
         cfg = config(16, 8, phase=phase, chroma=1, csw=[255] * 6, cnoise=[800] * 17,
                      crange=[255] * 16)
         res = dm.demosaic(raw, cfg)
-        rgb = stn_dm_float.demosaic(raw, cfg, res.green_decision, res.diagonal)
+        rgb = stn_dm_float.demosaic(raw, cfg, res.green_decision, res.diagonal, res.pairs)
         check("float flat color phase %d" % phase,
               [np.ptp(rgb[:, :, c]) for c in range(3)] + [rgb[0, 0, c] for c in range(3)],
               [0.0, 0.0, 0.0, 2600.0, 2000.0, 1100.0])
@@ -507,7 +561,7 @@ def float_cases():
     for phase in range(4):
         res = dm.demosaic(raw, config(20, 10, phase=phase, threshold=100))
         green = stn_dm_float.green_plane(raw, phase, res.green_decision)
-        cr, cb = stn_dm_float.red_blue(raw, green, phase, res.diagonal)
+        cr, cb = stn_dm_float.red_blue(raw, green, phase, res.diagonal, res.pairs)
         check("float G8 phase %d" % phase, 8 * green, res.green8.astype(np.float64))
         worst = max(np.max(np.abs(4 * cr - res.cr)), np.max(np.abs(4 * cb - res.cb)))
         check("float quarters phase %d" % phase, bool(worst <= 0.5), True)
@@ -573,6 +627,7 @@ def main():
     green_cases()
     green_mirror_cases()
     red_blue_cases()
+    red_blue_split_cases()
     red_blue_mirror_cases()
     chroma_cases()
     chroma_filter_cases()

@@ -140,7 +140,8 @@ def accuracy(case):
     for image, (index, meta) in zip(outputs, complete):
         expected = stn_dm_float.demosaic(case.model_array(index, "input"), meta["cfg"],
                                          case.model_array(index, "green_decision"),
-                                         case.model_array(index, "diagonal"))
+                                         case.model_array(index, "diagonal"),
+                                         case.model_array(index, "pairs"))
         errors.append(np.abs(image - expected).reshape(-1))
     errors = np.concatenate(errors)
     mae = float(errors.mean())

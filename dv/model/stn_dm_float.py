@@ -13,9 +13,6 @@ MODE = "mirror"
 PIX_MAX = float(dm.PIX_MAX)
 
 ESTIMATE_H = np.array([[-1.0, 2.0, 2.0, 2.0, -1.0]])   # four times the estimate
-ROW_MEAN = np.array([[0.5, 0.0, 0.5]])
-DIAG_FIRST = np.array([[0.5, 0, 0], [0, 0, 0], [0, 0, 0.5]])
-DIAG_SECOND = np.array([[0, 0, 0.5], [0, 0, 0], [0.5, 0, 0]])
 
 
 def correlate(plane, kernel):
@@ -32,17 +29,56 @@ def green_plane(raw, phase, decision):
     return np.where(decision >= 0, np.clip(estimate, 0.0, PIX_MAX), raw)
 
 
-def red_blue(raw, green, phase, diagonal):
+def shifted(plane, offset):
+    dy, dx = offset
+    padded = np.pad(plane, 1, mode="reflect")
+    height, width = plane.shape
+    return padded[1 + dy:1 + dy + height, 1 + dx:1 + dx + width]
+
+
+def pair_mean(diff, raw, green, first, second, side):
+    """Mean of two differences under a bit-exact pair decision, whether the pair was split
+    and the range of its two raw samples"""
+    a = shifted(diff, first)
+    b = shifted(diff, second)
+    mean = np.where(side == dm.PAIR_FIRST, a, np.where(side == dm.PAIR_SECOND, b, (a + b) / 2))
+    low = np.minimum(shifted(raw, first), shifted(raw, second))
+    high = np.maximum(shifted(raw, first), shifted(raw, second))
+    return mean, side != dm.PAIR_NEAR, low, high
+
+
+def red_blue(raw, green, phase, diagonal, pairs=None):
+    """Float Cr and Cb in DN with the diagonal and pair decisions of the bit-exact model"""
     raw = np.asarray(raw, dtype=np.float64)
     height, width = raw.shape
     red, blue = dm.site_masks(height, width, phase)
+    if pairs is None:
+        pairs = np.zeros((height, width), dtype=np.int64)
+    pairs = np.asarray(pairs)
+    first_side, second_side = pairs % 4, pairs // 4
     diff = raw - green
-    row_mean = correlate(diff, ROW_MEAN)
-    column_mean = correlate(diff, ROW_MEAN.T)
-    first = correlate(diff, DIAG_FIRST)
-    second = correlate(diff, DIAG_SECOND)
+
+    def limit(value, split, low, high):
+        return np.where(split, np.clip(value, low - green, high - green), value)
+
+    # row and column
+    row_mean, row_split, row_low, row_high = pair_mean(diff, raw, green, (0, -1), (0, 1),
+                                                       first_side)
+    column_mean, column_split, column_low, column_high = pair_mean(diff, raw, green, (-1, 0),
+                                                                   (1, 0), second_side)
+    row_mean = limit(row_mean, row_split, row_low, row_high)
+    column_mean = limit(column_mean, column_split, column_low, column_high)
+
+    # diagonals
+    first, first_split, low1, high1 = pair_mean(diff, raw, green, (-1, -1), (1, 1), first_side)
+    second, second_split, low2, high2 = pair_mean(diff, raw, green, (-1, 1), (1, -1),
+                                                  second_side)
     across = np.where(diagonal == dm.DIAG_FIRST, first,
                       np.where(diagonal == dm.DIAG_SECOND, second, (first + second) / 2))
+    split = np.where(diagonal == dm.DIAG_FIRST, first_split,
+                     np.where(diagonal == dm.DIAG_SECOND, second_split, first_split | second_split))
+    across = limit(across, split, np.minimum(low1, low2), np.maximum(high1, high2))
+
     red_row = (np.arange(height) % 2 == dm.RED_SITE[phase][0])[:, None]
     cr = np.where(red, diff, np.where(blue, across, np.where(red_row, row_mean, column_mean)))
     cb = np.where(blue, diff, np.where(red, across, np.where(red_row, column_mean, row_mean)))
@@ -85,10 +121,10 @@ def chroma_filter(green, cr, cb, cfg):
     return np.clip(green + cr_out, 0, PIX_MAX), green, np.clip(green + cb_out, 0, PIX_MAX)
 
 
-def demosaic(raw, cfg, green_decision, diagonal):
+def demosaic(raw, cfg, green_decision, diagonal, pairs=None):
     """(H, W, 3) float RGB of one frame with the given decisions"""
     phase = cfg["phase"]
     green = green_plane(raw, phase, green_decision)
-    cr, cb = red_blue(raw, green, phase, diagonal)
+    cr, cb = red_blue(raw, green, phase, diagonal, pairs)
     red, green_out, blue = chroma_filter(green, cr, cb, cfg)
     return np.stack([red, green_out, blue], axis=2)

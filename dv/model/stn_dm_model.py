@@ -61,6 +61,13 @@ DIAG_MEAN = 0
 DIAG_FIRST = 1                   # along (y - 1, x - 1) to (y + 1, x + 1)
 DIAG_SECOND = 2                  # along (y - 1, x + 1) to (y + 1, x - 1)
 
+# pair decisions of the red and blue stage, one per pair of same-color neighbours
+PAIR_NEAR = 0                    # the two differences agree: their mean
+PAIR_MEAN = 1                    # they disagree, both sides as near in green: the mean, limited
+PAIR_FIRST = 2                   # they disagree: the first side only, limited
+PAIR_SECOND = 3                  # they disagree: the second side only, limited
+PAIR_SPLIT = 4096                # D8 disagreement (eighths, 512 DN) that splits a pair
+
 DEFAULT_BUILD = {
     "PIXELS_PER_CLOCK": 4,
     "MAX_WIDTH": 4096,
@@ -146,16 +153,29 @@ def diagonal_choice(raw_at, green_at, threshold):
     return np.where(first, DIAG_FIRST, np.where(second, DIAG_SECOND, DIAG_MEAN))
 
 
-def diagonal_difference(diff_at, choice):
-    """Mean of the diagonal D8 in quarters"""
-    s1 = diff_at(-1, -1) + diff_at(1, 1)
-    s2 = diff_at(-1, 1) + diff_at(1, -1)
-    return np.where(choice == DIAG_FIRST, (s1 + 2) >> 2,
-                    np.where(choice == DIAG_SECOND, (s2 + 2) >> 2, (s1 + s2 + 4) >> 3))
+def pair_sum(diff_a, diff_b, green_a, green_b, green_o):
+    """Sum of two D8 of one color and its pair decision. When the two differ by more than
+    PAIR_SPLIT, the side nearer the center in rounded G counts twice."""
+    split = np.abs(diff_a - diff_b) > PAIR_SPLIT
+    near_a = np.abs(green_a - green_o)
+    near_b = np.abs(green_b - green_o)
+    side = np.where(~split, PAIR_NEAR, np.where(near_a < near_b, PAIR_FIRST,
+                                                np.where(near_b < near_a, PAIR_SECOND, PAIR_MEAN)))
+    total = np.where(side == PAIR_FIRST, 2 * diff_a,
+                     np.where(side == PAIR_SECOND, 2 * diff_b, diff_a + diff_b))
+    return total, side
 
 
-def red_blue(raw, green8, phase, threshold, diagonal=None):
-    """Cr and Cb in quarters of a DN from G8, and the diagonal decision (-1 at G sites).
+def limit_difference(value, split, low, high, green8_o):
+    """A split difference kept to the range of the raw samples it came from, in quarters"""
+    lower = (8 * low + 1 - green8_o) >> 1
+    upper = (8 * high + 1 - green8_o) >> 1
+    return np.where(split, np.minimum(np.maximum(value, lower), upper), value)
+
+
+def red_blue_pairs(raw, green8, phase, threshold, diagonal=None):
+    """Cr and Cb in quarters of a DN from G8, the diagonal decision (-1 at G sites) and the
+    pair decisions (row + 4 column at G sites, first + 4 second diagonal at R and B sites).
     diagonal, when given, overrides the decision (for a model whose G differs)."""
     raw = as_int(raw)
     green8 = as_int(green8)
@@ -176,19 +196,48 @@ def red_blue(raw, green8, phase, threshold, diagonal=None):
     def diff_at(dy, dx):
         return shifted(pdiff, pad, dy, dx, height, width)
 
+    def pair(first, second):
+        return pair_sum(diff_at(*first), diff_at(*second), green_at(*first), green_at(*second),
+                        green_at(0, 0))
+
+    def span(*positions):
+        samples = np.stack([raw_at(*p) for p in positions])
+        return samples.min(axis=0), samples.max(axis=0)
+
+    # diagonals
     choice = diagonal_choice(raw_at, green_at, threshold)
     if diagonal is not None:
         choice = np.where(diagonal >= 0, diagonal, choice)
-    across = diagonal_difference(diff_at, choice)
-    row_mean = (diff_at(0, -1) + diff_at(0, 1) + 2) >> 2
-    column_mean = (diff_at(-1, 0) + diff_at(1, 0) + 2) >> 2
+    s1, side1 = pair((-1, -1), (1, 1))
+    s2, side2 = pair((-1, 1), (1, -1))
+    across = np.where(choice == DIAG_FIRST, (s1 + 2) >> 2,
+                      np.where(choice == DIAG_SECOND, (s2 + 2) >> 2, (s1 + s2 + 4) >> 3))
+    split1 = side1 != PAIR_NEAR
+    split2 = side2 != PAIR_NEAR
+    split = np.where(choice == DIAG_FIRST, split1,
+                     np.where(choice == DIAG_SECOND, split2, split1 | split2))
+    across = limit_difference(across, split, *span((-1, -1), (1, 1), (-1, 1), (1, -1)), green8)
+
+    # row and column
+    sh, side_h = pair((0, -1), (0, 1))
+    sv, side_v = pair((-1, 0), (1, 0))
+    row_mean = limit_difference((sh + 2) >> 2, side_h != PAIR_NEAR, *span((0, -1), (0, 1)), green8)
+    column_mean = limit_difference((sv + 2) >> 2, side_v != PAIR_NEAR, *span((-1, 0), (1, 0)),
+                                   green8)
 
     red_row = (np.arange(height) % 2 == RED_SITE[phase][0])[:, None]
     own = (diff_at(0, 0) + 1) >> 1
     cr = np.where(red, own, np.where(blue, across, np.where(red_row, row_mean, column_mean)))
     cb = np.where(blue, own, np.where(red, across, np.where(red_row, column_mean, row_mean)))
-    decision = np.where(red | blue, choice, -1)
-    return cr, cb, decision
+    color = red | blue
+    decision = np.where(color, choice, -1)
+    pairs = np.where(color, side1 + 4 * side2, side_h + 4 * side_v)
+    return cr, cb, decision, pairs
+
+
+def red_blue(raw, green8, phase, threshold, diagonal=None):
+    """Cr, Cb and the diagonal decision of red_blue_pairs"""
+    return red_blue_pairs(raw, green8, phase, threshold, diagonal)[:3]
 
 
 def sigma_c(level, cnoise):
@@ -268,7 +317,8 @@ def demosaic(raw, cfg, flags=None):
     res = DemosaicResult()
     res.raw = raw
     res.green, res.green8, res.green_decision = green_plane(raw, cfg["phase"], cfg["threshold"])
-    res.cr, res.cb, res.diagonal = red_blue(raw, res.green8, cfg["phase"], cfg["threshold"])
+    res.cr, res.cb, res.diagonal, res.pairs = red_blue_pairs(raw, res.green8, cfg["phase"],
+                                                             cfg["threshold"])
     res.red_out, res.green_out, res.blue_out = chroma_filter(res.green, res.cr, res.cb, cfg)
     res.rgb = np.stack([res.red_out, res.green_out, res.blue_out], axis=2)
     res.green_h = int(np.sum(res.green_decision == HORIZONTAL))

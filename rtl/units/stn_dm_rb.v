@@ -43,6 +43,21 @@ module stn_dm_rb #(
     localparam D8_W = DM_DIFF_W + 1;  // signed 8 I - G8
     localparam PAIR_W = D8_W + 1;  // signed sum of two differences
     localparam QUAD_W = PAIR_W + 1;  // signed sum of four
+    localparam NEAR_W = PIX_W + 1;  // signed G - G
+
+    // PAIRS OF SAME-COLOR NEIGHBOURS
+    localparam PAIRS = 4;
+    localparam PAIR_D1 = 0;  // (y-1, x-1) and (y+1, x+1)
+    localparam PAIR_D2 = 1;  // (y-1, x+1) and (y+1, x-1)
+    localparam PAIR_H = 2;  // (y, x-1) and (y, x+1)
+    localparam PAIR_V = 3;  // (y-1, x) and (y+1, x)
+    localparam [PAIR_W-1:0] PAIR_SPLIT = 4096;  // D8 disagreement that splits a pair, 512 DN
+
+    // RAW RANGES OF THE LIMIT
+    localparam RANGES = 3;
+    localparam RANGE_D = 0;  // the four diagonals
+    localparam RANGE_H = 1;
+    localparam RANGE_V = 2;
 
     // STAGES (clocks after ring_valid)
     localparam S_IN = 1;
@@ -152,11 +167,9 @@ module stn_dm_rb #(
 
     // COLOR DIFFERENCES AND ROUNDED GREEN
     // D8 = 8 I - G8 at every window position. Only the R and B positions are
-    // read. The rounded green feeds the diagonal gradients and the output.
+    // read. The rounded green feeds the gradients, the pair choices and the output.
     reg  [ EXT_N*D8_W-1:0] diff_s4;
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [EXT_N*PIX_W-1:0] green_win;  // the middle row's outer columns go unread
-    /* verilator lint_on UNUSEDSIGNAL */
+    wire [EXT_N*PIX_W-1:0] green_win;
 
     generate
         for (col = 0; col < EXT_N; col = col + 1) begin : g_diff
@@ -209,12 +222,14 @@ module stn_dm_rb #(
             wire [PIX_W-1:0] green_sw = green_win[SW*PIX_W+:PIX_W];
             wire [PIX_W-1:0] green_se = green_win[SE*PIX_W+:PIX_W];
             wire [PIX_W-1:0] green_o = green_win[O*PIX_W+:PIX_W];
+            wire [DM_G8_W-1:0] green8_o = ext_s3[O*DM_INTERP_PW+DM_IG_LSB+:DM_G8_W];
 
             reg [RAW_DIFF_W-1:0] raw_d1_s4;
             reg [RAW_DIFF_W-1:0] raw_d2_s4;
             reg [LAP_W-1:0] lap_d1_s4;
             reg [LAP_W-1:0] lap_d2_s4;
             reg [PIX_W-1:0] green_s4;
+            reg [DM_G8_W-1:0] green8_s4;
             reg chroma_s4;
             reg red_row_s4;
 
@@ -224,21 +239,93 @@ module stn_dm_rb #(
                 lap_d1_s4  <= {1'b0, green_o, 1'b0} - {2'b00, green_nw} - {2'b00, green_se};
                 lap_d2_s4  <= {1'b0, green_o, 1'b0} - {2'b00, green_ne} - {2'b00, green_sw};
                 green_s4   <= green_o;
+                green8_s4  <= green8_o;
                 chroma_s4  <= chroma_s3;
                 red_row_s4 <= red_row_s3;
             end
 
-            // GRADIENTS AND SUMS
-            wire [D8_W-1:0] diff_nw = diff_s4[NW*D8_W+:D8_W];
-            wire [D8_W-1:0] diff_ne = diff_s4[NE*D8_W+:D8_W];
-            wire [D8_W-1:0] diff_sw = diff_s4[SW*D8_W+:D8_W];
-            wire [D8_W-1:0] diff_se = diff_s4[SE*D8_W+:D8_W];
-            wire [D8_W-1:0] diff_n = diff_s4[N*D8_W+:D8_W];
-            wire [D8_W-1:0] diff_s = diff_s4[S*D8_W+:D8_W];
-            wire [D8_W-1:0] diff_w = diff_s4[W*D8_W+:D8_W];
-            wire [D8_W-1:0] diff_e = diff_s4[E*D8_W+:D8_W];
-            wire [D8_W-1:0] diff_o = diff_s4[O*D8_W+:D8_W];
+            // PAIR SUMS
+            // A pair whose two D8 differ by more than PAIR_SPLIT straddles an edge
+            // between strong colors. Its side nearer the center in G counts twice,
+            // and the split is remembered for the limit.
+            wire [ PAIRS*PIX_W-1:0] low_s4;
+            wire [ PAIRS*PIX_W-1:0] high_s4;
+            wire [PAIRS*PAIR_W-1:0] sum_s5;
+            wire [       PAIRS-1:0] split_s5;
 
+            genvar pr;
+            for (pr = 0; pr < PAIRS; pr = pr + 1) begin : g_pair
+                localparam A = pr == PAIR_D1 ? NW : pr == PAIR_D2 ? NE : pr == PAIR_H ? W : N;
+                localparam B = pr == PAIR_D1 ? SE : pr == PAIR_D2 ? SW : pr == PAIR_H ? E : S;
+
+                wire [ PIX_W-1:0] raw_a = ext_s3[A*DM_INTERP_PW+DM_RAW_LSB+:PIX_W];
+                wire [ PIX_W-1:0] raw_b = ext_s3[B*DM_INTERP_PW+DM_RAW_LSB+:PIX_W];
+                wire [ PIX_W-1:0] green_a = green_win[A*PIX_W+:PIX_W];
+                wire [ PIX_W-1:0] green_b = green_win[B*PIX_W+:PIX_W];
+
+                reg  [NEAR_W-1:0] near_a_s4;
+                reg  [NEAR_W-1:0] near_b_s4;
+                reg  [ PIX_W-1:0] low_pair_s4;
+                reg  [ PIX_W-1:0] high_pair_s4;
+
+                always @(posedge clk) begin
+                    near_a_s4    <= {1'b0, green_a} - {1'b0, green_o};
+                    near_b_s4    <= {1'b0, green_b} - {1'b0, green_o};
+                    low_pair_s4  <= raw_a < raw_b ? raw_a : raw_b;
+                    high_pair_s4 <= raw_a < raw_b ? raw_b : raw_a;
+                end
+
+                assign low_s4[pr*PIX_W+:PIX_W]  = low_pair_s4;
+                assign high_s4[pr*PIX_W+:PIX_W] = high_pair_s4;
+
+                wire [D8_W-1:0] diff_a = diff_s4[A*D8_W+:D8_W];
+                wire [D8_W-1:0] diff_b = diff_s4[B*D8_W+:D8_W];
+                wire [PAIR_W-1:0] apart_ab = {diff_a[D8_W-1], diff_a} - {diff_b[D8_W-1], diff_b};
+                wire [PAIR_W-1:0] apart_ba = {diff_b[D8_W-1], diff_b} - {diff_a[D8_W-1], diff_a};
+                wire split = (!apart_ab[PAIR_W-1] && apart_ab > PAIR_SPLIT) ||
+                    (!apart_ba[PAIR_W-1] && apart_ba > PAIR_SPLIT);
+
+                wire [NEAR_W-1:0] near_a_neg = -near_a_s4;
+                wire [NEAR_W-1:0] near_b_neg = -near_b_s4;
+                wire [NEAR_W-1:0] near_a_mag = near_a_s4[NEAR_W-1] ? near_a_neg : near_a_s4;
+                wire [NEAR_W-1:0] near_b_mag = near_b_s4[NEAR_W-1] ? near_b_neg : near_b_s4;
+                wire take_a = split && near_a_mag < near_b_mag;
+                wire take_b = split && near_b_mag < near_a_mag;
+
+                reg [PAIR_W-1:0] sum_pair_s5;
+                reg split_pair_s5;
+
+                always @(posedge clk) begin
+                    sum_pair_s5   <= take_a ? {diff_a, 1'b0} : take_b ? {diff_b, 1'b0} :
+                        {diff_a[D8_W-1], diff_a} + {diff_b[D8_W-1], diff_b};
+                    split_pair_s5 <= split;
+                end
+
+                assign sum_s5[pr*PAIR_W+:PAIR_W] = sum_pair_s5;
+                assign split_s5[pr] = split_pair_s5;
+            end
+
+            // RAW RANGES
+            wire [PIX_W-1:0] low_d1 = low_s4[PAIR_D1*PIX_W+:PIX_W];
+            wire [PIX_W-1:0] low_d2 = low_s4[PAIR_D2*PIX_W+:PIX_W];
+            wire [PIX_W-1:0] high_d1 = high_s4[PAIR_D1*PIX_W+:PIX_W];
+            wire [PIX_W-1:0] high_d2 = high_s4[PAIR_D2*PIX_W+:PIX_W];
+
+            reg [RANGES*PIX_W-1:0] low_s5;
+            reg [RANGES*PIX_W-1:0] high_s5;
+            reg [DM_G8_W-1:0] green8_s5;
+
+            always @(posedge clk) begin
+                low_s5[RANGE_D*PIX_W+:PIX_W]  <= low_d1 < low_d2 ? low_d1 : low_d2;
+                high_s5[RANGE_D*PIX_W+:PIX_W] <= high_d1 < high_d2 ? high_d2 : high_d1;
+                low_s5[RANGE_H*PIX_W+:PIX_W]  <= low_s4[PAIR_H*PIX_W+:PIX_W];
+                high_s5[RANGE_H*PIX_W+:PIX_W] <= high_s4[PAIR_H*PIX_W+:PIX_W];
+                low_s5[RANGE_V*PIX_W+:PIX_W]  <= low_s4[PAIR_V*PIX_W+:PIX_W];
+                high_s5[RANGE_V*PIX_W+:PIX_W] <= high_s4[PAIR_V*PIX_W+:PIX_W];
+                green8_s5                     <= green8_s4;
+            end
+
+            // GRADIENTS
             wire [RAW_DIFF_W-1:0] raw_d1_neg = -raw_d1_s4;
             wire [RAW_DIFF_W-1:0] raw_d2_neg = -raw_d2_s4;
             wire [LAP_W-1:0] lap_d1_neg = -lap_d1_s4;
@@ -247,15 +334,10 @@ module stn_dm_rb #(
             wire [RAW_DIFF_W-1:0] raw_d2_mag = raw_d2_s4[RAW_DIFF_W-1] ? raw_d2_neg : raw_d2_s4;
             wire [LAP_W-1:0] lap_d1_mag = lap_d1_s4[LAP_W-1] ? lap_d1_neg : lap_d1_s4;
             wire [LAP_W-1:0] lap_d2_mag = lap_d2_s4[LAP_W-1] ? lap_d2_neg : lap_d2_s4;
+            wire [D8_W-1:0] diff_o = diff_s4[O*D8_W+:D8_W];
 
             reg [DM_GRAD_W-1:0] grad_d1_s5;
             reg [DM_GRAD_W-1:0] grad_d2_s5;
-            reg [PAIR_W-1:0] sum_d1_s5;
-            reg [PAIR_W-1:0] sum_d2_s5;
-            /* verilator lint_off UNUSEDSIGNAL */
-            reg [PAIR_W-1:0] sum_h_s5;
-            reg [PAIR_W-1:0] sum_v_s5;
-            /* verilator lint_on UNUSEDSIGNAL */
             reg [DM_DIFF_W-1:0] own_s5;
             reg [PIX_W-1:0] green_s5;
             reg chroma_s5;
@@ -265,10 +347,6 @@ module stn_dm_rb #(
             always @(posedge clk) begin
                 grad_d1_s5 <= {1'b0, raw_d1_mag} + lap_d1_mag;
                 grad_d2_s5 <= {1'b0, raw_d2_mag} + lap_d2_mag;
-                sum_d1_s5  <= {diff_nw[D8_W-1], diff_nw} + {diff_se[D8_W-1], diff_se};
-                sum_d2_s5  <= {diff_ne[D8_W-1], diff_ne} + {diff_sw[D8_W-1], diff_sw};
-                sum_h_s5   <= {diff_w[D8_W-1], diff_w} + {diff_e[D8_W-1], diff_e};
-                sum_v_s5   <= {diff_n[D8_W-1], diff_n} + {diff_s[D8_W-1], diff_s};
                 own_s5     <= diff_o[D8_W-1:1] + {{(DM_DIFF_W - 1) {1'b0}}, diff_o[0]};
                 green_s5   <= green_s4;
                 chroma_s5  <= chroma_s4;
@@ -277,6 +355,12 @@ module stn_dm_rb #(
             end
 
             // DIRECTION AND MEANS
+            wire [PAIR_W-1:0] sum_d1_s5 = sum_s5[PAIR_D1*PAIR_W+:PAIR_W];
+            wire [PAIR_W-1:0] sum_d2_s5 = sum_s5[PAIR_D2*PAIR_W+:PAIR_W];
+            /* verilator lint_off UNUSEDSIGNAL */
+            wire [PAIR_W-1:0] sum_h_s5 = sum_s5[PAIR_H*PAIR_W+:PAIR_W];
+            wire [PAIR_W-1:0] sum_v_s5 = sum_s5[PAIR_V*PAIR_W+:PAIR_W];
+            /* verilator lint_on UNUSEDSIGNAL */
             wire [DM_GRAD_W:0] bar_d1 = {1'b0, grad_d1_s5} + {1'b0, thr_s5};
             wire [DM_GRAD_W:0] bar_d2 = {1'b0, grad_d2_s5} + {1'b0, thr_s5};
             // Eighths to quarters of a DN: (s + 2) >> 2 is s >> 2 plus the last
@@ -297,6 +381,7 @@ module stn_dm_rb #(
             reg [DM_DIFF_W-1:0] mean_d_s6;
             reg [DM_DIFF_W-1:0] mean_h_s6;
             reg [DM_DIFF_W-1:0] mean_v_s6;
+            reg [PAIRS-1:0] split_s6;
             reg [DM_DIFF_W-1:0] own_s6;
             reg [PIX_W-1:0] green_s6;
             reg chroma_s6;
@@ -310,21 +395,64 @@ module stn_dm_rb #(
                 mean_d_s6  <= quarter;
                 mean_h_s6  <= half_h;
                 mean_v_s6  <= half_v;
+                split_s6   <= split_s5;
                 own_s6     <= own_s5;
                 green_s6   <= green_s5;
                 chroma_s6  <= chroma_s5;
                 red_row_s6 <= red_row_s5;
             end
 
-            // SELECT
+            // LIMITS IN QUARTERS
+            // (8 I + 1 - G8) >> 1 for the lowest and highest raw sample of a range. A
+            // 16-bit difference holds every value, so the shift keeps bits 15..1.
+            reg [RANGES*DM_DIFF_W-1:0] lower_s6;
+            reg [RANGES*DM_DIFF_W-1:0] upper_s6;
+
+            genvar rg;
+            for (rg = 0; rg < RANGES; rg = rg + 1) begin : g_range
+                wire [PIX_W-1:0] low = low_s5[rg*PIX_W+:PIX_W];
+                wire [PIX_W-1:0] high = high_s5[rg*PIX_W+:PIX_W];
+                /* verilator lint_off UNUSEDSIGNAL */
+                wire [ D8_W-1:0] lower = {1'b0, low, 3'b001} - {1'b0, green8_s5};
+                wire [ D8_W-1:0] upper = {1'b0, high, 3'b001} - {1'b0, green8_s5};
+                /* verilator lint_on UNUSEDSIGNAL */
+
+                always @(posedge clk) begin
+                    lower_s6[rg*DM_DIFF_W+:DM_DIFF_W] <= lower[D8_W-1:1];
+                    upper_s6[rg*DM_DIFF_W+:DM_DIFF_W] <= upper[D8_W-1:1];
+                end
+            end
+
+            // SELECT AND LIMIT
             // At an R or B site the own difference comes from the site itself and
             // the other from the diagonals. At a G site the row neighbours give the
-            // color of the row and the column neighbours the other.
+            // color of the row and the column neighbours the other. A difference
+            // from a split pair is kept inside the range of its raw samples.
+            wire split_d1 = split_s6[PAIR_D1];
+            wire split_d2 = split_s6[PAIR_D2];
             wire [DM_DIFF_W-1:0] diagonal = pick_d1_s6 ? mean_d1_s6 : pick_d2_s6 ? mean_d2_s6 : mean_d_s6;
-            wire [DM_DIFF_W-1:0] red_diff = chroma_s6 ? (red_row_s6 ? own_s6 : diagonal) :
-                (red_row_s6 ? mean_h_s6 : mean_v_s6);
-            wire [DM_DIFF_W-1:0] blue_diff = chroma_s6 ? (red_row_s6 ? diagonal : own_s6) :
-                (red_row_s6 ? mean_v_s6 : mean_h_s6);
+            wire split_diagonal = pick_d1_s6 ? split_d1 : pick_d2_s6 ? split_d2 : split_d1 | split_d2;
+            wire [RANGES*DM_DIFF_W-1:0] value = {mean_v_s6, mean_h_s6, diagonal};
+            wire [RANGES-1:0] split_range = {split_s6[PAIR_V], split_s6[PAIR_H], split_diagonal};
+            wire [RANGES*DM_DIFF_W-1:0] limited;
+
+            for (rg = 0; rg < RANGES; rg = rg + 1) begin : g_limit
+                wire signed [DM_DIFF_W-1:0] candidate = value[rg*DM_DIFF_W+:DM_DIFF_W];
+                wire signed [DM_DIFF_W-1:0] lower = lower_s6[rg*DM_DIFF_W+:DM_DIFF_W];
+                wire signed [DM_DIFF_W-1:0] upper = upper_s6[rg*DM_DIFF_W+:DM_DIFF_W];
+                wire below = split_range[rg] && candidate < lower;
+                wire above = split_range[rg] && candidate > upper;
+
+                assign limited[rg*DM_DIFF_W+:DM_DIFF_W] = below ? lower : above ? upper : candidate;
+            end
+
+            wire [DM_DIFF_W-1:0] across = limited[RANGE_D*DM_DIFF_W+:DM_DIFF_W];
+            wire [DM_DIFF_W-1:0] along_row = limited[RANGE_H*DM_DIFF_W+:DM_DIFF_W];
+            wire [DM_DIFF_W-1:0] along_column = limited[RANGE_V*DM_DIFF_W+:DM_DIFF_W];
+            wire [DM_DIFF_W-1:0] red_diff = chroma_s6 ? (red_row_s6 ? own_s6 : across) :
+                (red_row_s6 ? along_row : along_column);
+            wire [DM_DIFF_W-1:0] blue_diff = chroma_s6 ? (red_row_s6 ? across : own_s6) :
+                (red_row_s6 ? along_column : along_row);
 
             reg [DM_CHROMA_PW-1:0] pixel_s7;
 
