@@ -227,12 +227,14 @@ The motion latency is the sum of these stage groups:
 ======================================================== ======= =======
 Stage group                                              P = 4   P = 2
 ======================================================== ======= =======
-wait for the beat to the right                           1       1
-mirrored window register (row and column select)         1       1
-black level                                              1       1
+input register                                           1       1
+row select and black level                               1       1
 gain product g · R (two partial products)                2       2
 rounding and clip (hc, lc)                               1       1
-box sums (pair sums, quad column sums, box)              3       3
+column sums over the six box rows                        1       1
+wait for the beat to the right                           1       1
+mirrored window register (column select)                 1       1
+box sums                                                 1       1
 d and noise index                                        1       1
 noise table                                              2       2
 sigma minimum                                            1       1
@@ -243,19 +245,31 @@ motion enable and flag rule                              1       1
 total                                                    21      21
 ======================================================== ======= =======
 
-The box needs two pixels on each side of the beat, which lie in the next
-beat at both values of P, so the wait is one clock at both. The merge takes
-the center pixels from the motion unit with wm:
+The proxies are formed on the beat as it comes from the ring, and each
+column's six box rows are summed before the window, so the window registers
+hold column sums instead of pixels and the box of a quad is the sum of six
+mirrored column sums. The box needs two columns on each side of the beat,
+which lie in the neighbouring beats at both values of P, so the wait is one
+clock at both. The hold slot takes a beat's column sums when they are ready,
+and the window register is loaded in the clock in which the column sums of
+the beat to its right appear, or in the clock after the hold slot takes the
+last beat of a row.
+
+The merge takes the center pixels from the motion unit with wm. Its input
+register gives every pixel lane its own copy of the context bit and the row
+flags:
 
 ======================================================== ======= =======
 Stage group                                              P = 4   P = 2
 ======================================================== ======= =======
+input register                                           1       1
 black level, first saturation table stage                1       1
-gain product, second saturation table stage              2       2
-l rounding, weight product ws · wm                       1       1
-weight rounding, flag rule and mode, 16h − l             1       1
-blend product w · (16h − l) (two partial products)       2       2
-sum and rounding constant                                1       1
+gain partial products, second saturation table stage     1       1
+gain sum, weight product ws · wm                         1       1
+l rounding, weight rounding                              1       1
+flag rule and mode, 16h − l                              1       1
+blend partial products w · (16h − l)                     1       1
+blend sum with 1024 l and the rounding constant          1       1
 shift, clamp and output register                         1       1
 total                                                    9       9
 ======================================================== ======= =======
@@ -334,6 +348,17 @@ same cycle. It never raises an ``ing_err`` bit.
   discard starts too, unless a frame-start request is pending, in which case
   no beat is dropped until that request is answered.
 
+A few cases are settled in the ingress as follows:
+
+- A frame end in the cycle in which the frame's last beat leaves the ingress
+  changes nothing but the input-side discard. A frame end in the cycle in
+  which a grant is taken ends the frame that has just started.
+- The ``tuser`` beat that ends the discard is seen by the frame state in that
+  same cycle, so its request rises as it would without a discard.
+- A skipped missing start of frame has no ``tuser`` beat of its own, so the
+  discard alone drops it. A skipped ``tuser`` start is dropped by the discard
+  even when beats of the previous frame are still ahead of it.
+
 Pairing
 -------
 
@@ -374,6 +399,34 @@ other cycle sets it to zero. When it reaches PAIR_WINDOW, ``regs_*_frame_end``
 pulses for X with X's frame context, SILENT is set for X and the count
 returns to zero.
 
+The implementation settles these details of the timings above:
+
+- The wait of the opening stream ends in the cycle in which its partner's
+  join is decided, so the opener's next request is decided in the cycle after
+  it.
+- A request that meets a window already past a lowered PAIR_WINDOW is decided
+  in the cycle after the expiry.
+- The opening answer waits for a frame end that an opening stream owes, and
+  n = 0 is then the cycle of the delayed answer. A joining stream that owes a
+  frame end gets its answer after the pulse, without delaying the pair.
+- A legal pair is granted in cycle max(t + 3, c + 2), where c is the cycle of
+  the ``out_frame_done`` that frees the next context.
+- A silence count that reaches PAIR_WINDOW in cycle c gives the
+  ``regs_*_frame_end`` pulse in cycle c + 1. An answer to the same stream that
+  falls due in cycle c + 1 is given one cycle later.
+- A late partner sets PAIR_MISSED in ERR_STATUS in the cycle of its skip
+  answer. FRAME_STATUS takes PAIR_MISSED only at the expiry of the pair.
+- CONFIG_ERR and RATIO_ERR are set when the ingress takes the dropped frame
+  (``ing_*_cfg_err``), with the reason of the pair's snapshot.
+- ERR_STATUS clears the bits of the byte lanes written. IRQ_STATUS and
+  IRQ_ENABLE use byte lane 0.
+
+The pairing state is in ``stn_hdr_pair``, with one ``stn_hdr_pair_stream``
+per stream for its answers, owed frame ends, open frames, rows of the newest
+pair and silence count. The SAT, NOISE and MOTION tables are
+``stn_hdr_regs_lut`` instances, which apply the 1024 ceiling of SAT and
+MOTION after the byte lanes are merged.
+
 Frame contexts
 --------------
 
@@ -386,6 +439,9 @@ block, because it closes only when ``stn_hdr_out`` has sent the pair's last
 beat (``out_frame_done``). A flagged row reported in the cycle of
 ``out_frame_done`` still counts for the closing pair. Statistics and
 FRAME_STATUS bits are kept per context and latched when the context closes.
+The latch takes the counts including the statistics beat and row flags of
+the ``out_frame_done`` cycle itself, so the last beat's statistics may
+arrive with the close.
 Errors reach a context through ``ing_*_err_ctx`` or, for PAIR_MISSED and
 SILENT, through the pair they belong to.
 
@@ -513,6 +569,8 @@ out_flag_ctx       out   1                 with ``out_row_flags``
 
 stn_hdr_regs
 ~~~~~~~~~~~~
+
+Also takes MAX_HEIGHT, for the geometry check.
 
 ================== ===== ================= ====================================================
 Signal             Dir   Width             Meaning

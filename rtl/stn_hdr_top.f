@@ -10,6 +10,9 @@ rtl/common/stn_recip.v
 rtl/common/stn_lut_interp.v
 rtl/common/stn_ratio.v
 rtl/units/stn_ingress.v
+rtl/units/stn_hdr_regs_lut.v
+rtl/units/stn_hdr_pair_stream.v
+rtl/units/stn_hdr_pair.v
 rtl/units/stn_hdr_regs.v
 rtl/units/stn_hdr_ring.v
 rtl/units/stn_hdr_motion_box.v
