@@ -292,6 +292,11 @@ are zero.
 stn_ingress
 ~~~~~~~~~~~
 
+The ingress is shared with the demosaic and the HDR merge block. The HDR
+block pairs two streams and uses the skip and frame-end controls (HDR merge
+design specification, section Ingress pairing controls), which stn_top ties
+low. With both low the ingress behaves as described here.
+
 ================== ===== ========= ==========================================================
 Signal             Dir   Width     Meaning
 ================== ===== ========= ==========================================================
@@ -302,7 +307,9 @@ ing_sof_req        out   1         level, a frame's first beat is waiting
 ing_sof_missing    out   1         with the request: the beat has no ``tuser``
 regs_sof_ack       in    1         pulse, request answered
 regs_sof_drop      in    1         with the ack: illegal frame, discard it
+regs_sof_skip      in    1         with the ack: skip the frame, tied low here
 regs_sof_ctx       in    1         with the ack: context of the granted frame
+regs_frame_end     in    1         pulse, end the open frame, tied low here
 ing_valid          out   1         regenerated stream to the band, exactly W x H pixels
 band_ready         in    1
 ing_data           out   12P

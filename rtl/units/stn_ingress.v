@@ -17,7 +17,9 @@ module stn_ingress #(
     ing_sof_missing,
     regs_sof_ack,
     regs_sof_drop,
+    regs_sof_skip,
     regs_sof_ctx,
+    regs_frame_end,
     ing_valid,
     band_ready,
     ing_data,
@@ -66,7 +68,9 @@ module stn_ingress #(
     output reg ing_sof_missing;
     input wire regs_sof_ack;
     input wire regs_sof_drop;
+    input wire regs_sof_skip;
     input wire regs_sof_ctx;
+    input wire regs_frame_end;
     output reg ing_valid;
     input wire band_ready;
     output reg [BEAT_W-1:0] ing_data;
@@ -108,6 +112,16 @@ module stn_ingress #(
     wire head_tuser = head_word[BEAT_W+1];
     wire head_tlast = head_word[BEAT_W];
     wire [BEAT_W-1:0] head_data = head_word[BEAT_W-1:0];
+
+    // INPUT-SIDE DISCARD
+    // Pops every head beat up to the next tuser, apart from the frame state,
+    // so that a frame ended or skipped by the pairing keeps tready high.
+    reg in_discard_q;
+    reg skip_beat_q;  // the skipped tuser beat is still ahead
+
+    wire discard_end = in_discard_q && head_valid && head_tuser && !skip_beat_q;
+    wire discard_pop = in_discard_q && head_valid && !discard_end;
+    wire frame_head = head_valid && (!in_discard_q || discard_end);
 
     // FIFO CONTENT TRACKING
     reg [LEVEL_W-1:0] sof_count;  // tuser beats held in the FIFO
@@ -179,8 +193,10 @@ module stn_ingress #(
     reg grant_take;
     reg [2:0] fstate_next;
     reg frame_start;
+    reg fill_start;  // a frame end with no open frame pads a whole frame
     reg row_flag_set;
     reg advance;  // the emitted beat moves the position on
+    reg fill_sof_q;
 
     always @(*) begin
         pop_next     = 1'b0;
@@ -197,12 +213,13 @@ module stn_ingress #(
         grant_take   = 1'b0;
         fstate_next  = fstate;
         frame_start  = 1'b0;
+        fill_start   = 1'b0;
         row_flag_set = 1'b0;
         advance      = 1'b0;
 
         case (fstate)
             F_IDLE: begin
-                if (head_valid && (req_state == R_GRANT)) begin
+                if (frame_head && (req_state == R_GRANT)) begin
                     if (grant_drop_q) begin
                         pop_next     = 1'b1;
                         grant_take   = 1'b1;
@@ -231,10 +248,10 @@ module stn_ingress #(
             end
 
             F_RUN: begin
-                if (head_valid && head_tuser) begin
+                if (frame_head && head_tuser) begin
                     err_next[ERR_EARLY_SOF] = 1'b1;
                     fstate_next = F_FILL;
-                end else if (head_valid && out_free) begin
+                end else if (frame_head && out_free) begin
                     pop_next  = 1'b1;
                     emit      = 1'b1;
                     advance   = 1'b1;
@@ -262,6 +279,7 @@ module stn_ingress #(
                 if (out_free) begin
                     emit      = 1'b1;
                     advance   = 1'b1;
+                    emit_sof  = fill_sof_q;
                     emit_eol  = at_eol;
                     emit_eof  = at_eof;
                     emit_flag = at_eol;
@@ -274,14 +292,14 @@ module stn_ingress #(
             end
 
             F_DISCARD: begin
-                if (head_valid && head_tuser) begin
+                if (frame_head && head_tuser) begin
                     if (frame_open_q) begin
                         err_next[ERR_EARLY_SOF] = 1'b1;
                         fstate_next = F_FILL;
                     end else begin
                         fstate_next = F_IDLE;
                     end
-                end else if (head_valid) begin
+                end else if (frame_head) begin
                     pop_next = 1'b1;
                     if (head_tlast) begin
                         fstate_next = frame_open_q ? F_RUN : F_IDLE;
@@ -290,16 +308,28 @@ module stn_ingress #(
             end
 
             default: begin
-                if (head_valid && head_tuser) begin
+                if (frame_head && head_tuser) begin
                     fstate_next = F_IDLE;
-                end else if (head_valid) begin
+                end else if (frame_head) begin
                     pop_next = 1'b1;
                 end
             end
         endcase
+
+        // PAIRING FRAME END
+        // An open frame, or one granted in this cycle, is padded to its end
+        // unless its last beat leaves now. Otherwise a whole frame is padded.
+        if (regs_frame_end) begin
+            if (frame_start || (frame_open_q && !(advance && at_eof))) begin
+                fstate_next = F_FILL;
+            end else if (!frame_open_q) begin
+                fill_start  = 1'b1;
+                fstate_next = F_FILL;
+            end
+        end
     end
 
-    assign head_pop = pop_next;
+    assign head_pop = pop_next || discard_pop;
 
     // POSITION
     always @(posedge clk or negedge rst_n) begin
@@ -324,6 +354,15 @@ module stn_ingress #(
                 frame_open_q <= 1'b1;
                 frame_flag_q <= !head_tuser;
                 row_flag_q   <= row_flag_set;
+            end else if (fill_start) begin
+                col_q        <= {COL_W{1'b0}};
+                row_q        <= {HEIGHT_W{1'b0}};
+                last_col_q   <= ack_last_col;
+                last_row_q   <= ack_last_row;
+                frame_ctx_q  <= regs_sof_ctx;
+                frame_open_q <= 1'b1;
+                frame_flag_q <= 1'b0;
+                row_flag_q   <= 1'b1;
             end else begin
                 if (row_flag_set || (fstate_next == F_FILL)) begin
                     row_flag_q <= 1'b1;
@@ -375,7 +414,7 @@ module stn_ingress #(
     end
 
     wire lookahead_trigger = push && s_axis_tuser && (sof_count == {LEVEL_W{1'b0}}) && lookahead_safe;
-    wire head_trigger = head_valid && ((fstate == F_IDLE) || head_tuser);
+    wire head_trigger = frame_head && ((fstate == F_IDLE) || head_tuser);
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -398,7 +437,9 @@ module stn_ingress #(
                 end
 
                 R_REQ: begin
-                    if (regs_sof_ack) begin
+                    if (regs_sof_ack && regs_sof_skip) begin
+                        req_state <= R_NONE;
+                    end else if (regs_sof_ack) begin
                         req_state        <= R_GRANT;
                         grant_drop_q     <= regs_sof_drop;
                         grant_ctx_q      <= regs_sof_ctx;
@@ -413,6 +454,38 @@ module stn_ingress #(
                     end
                 end
             endcase
+        end
+    end
+
+    // DISCARD CONTROL
+    // A frame end with no open frame leaves a pending request alone, whose
+    // answer then decides what happens to the beats.
+    wire skip_take = (req_state == R_REQ) && regs_sof_ack && regs_sof_skip;
+    wire req_pending = ((req_state == R_REQ) && !skip_take) ||
+        ((req_state == R_GRANT) && !grant_take) || head_trigger || lookahead_trigger;
+    wire end_discard = regs_frame_end && (frame_open_q || frame_start || !req_pending);
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            in_discard_q <= 1'b0;
+            skip_beat_q  <= 1'b0;
+            fill_sof_q   <= 1'b0;
+        end else begin
+            if (skip_take || end_discard) begin
+                in_discard_q <= 1'b1;
+            end else if (discard_end) begin
+                in_discard_q <= 1'b0;
+            end
+            if (skip_take) begin
+                skip_beat_q <= !ing_sof_missing;
+            end else if (discard_pop && head_tuser) begin
+                skip_beat_q <= 1'b0;
+            end
+            if (fill_start) begin
+                fill_sof_q <= 1'b1;
+            end else if (emit && out_free) begin
+                fill_sof_q <= 1'b0;
+            end
         end
     end
 
