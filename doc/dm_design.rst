@@ -77,31 +77,55 @@ Red and blue
 The stage reads the raw frame I and the green plane G8 in a 3 x 3 window and
 writes the rounded G with the two color differences Cr = R − G and Cb = B − G
 in quarters of a DN, each a 15-bit two's complement value. With
-D8(y, x) = 8 I(y, x) − G8(y, x), a 16-bit signed difference in eighths:
+D8(y, x) = 8 I(y, x) − G8(y, x), a 16-bit signed difference in eighths, and G
+the rounded green:
 
-- At a G site the difference of the color found in the same row is
-  (D8(y, x−1) + D8(y, x+1) + 2) >> 2, and the difference of the other color is
-  (D8(y−1, x) + D8(y+1, x) + 2) >> 2.
-- At an R site Cr = (D8(y, x) + 1) >> 1. Cb comes from the four diagonal B
-  sites, with G the rounded green::
+- At an R site Cr = (D8(y, x) + 1) >> 1, and at a B site
+  Cb = (D8(y, x) + 1) >> 1.
+- At a G site the difference of the color found in the same row comes from the
+  row pair (y, x−1), (y, x+1) as (S + 2) >> 2, and the difference of the other
+  color from the column pair (y−1, x), (y+1, x) likewise.
+- At an R site Cb comes from the four diagonal B sites, and at a B site Cr is
+  the mirror case::
 
       dD1 = |I(y−1, x−1) − I(y+1, x+1)| + |2 G(y, x) − G(y−1, x−1) − G(y+1, x+1)|
       dD2 = |I(y−1, x+1) − I(y+1, x−1)| + |2 G(y, x) − G(y−1, x+1) − G(y+1, x−1)|
-      S1  = D8(y−1, x−1) + D8(y+1, x+1);   S2 = D8(y−1, x+1) + D8(y+1, x−1)
-      Cb  = (S1 + 2) >> 2          if dD1 + T < dD2
+      S1  = pair sum of (y−1, x−1), (y+1, x+1);   S2 = pair sum of (y−1, x+1), (y+1, x−1)
+      C   = (S1 + 2) >> 2          if dD1 + T < dD2
           = (S2 + 2) >> 2          if dD2 + T < dD1
           = (S1 + S2 + 4) >> 3     otherwise
 
-- At a B site Cb = (D8(y, x) + 1) >> 1 and Cr is the mirror case of the above.
+The pair sum S of two same-color neighbours a and b is normally
+D8(a) + D8(b). Across an edge between strong colors the two differences
+disagree, and their mean fits neither side, so the pair is split when
+|D8(a) − D8(b)| > 4096 (512 DN). A split pair takes the side nearer the center
+in green::
 
-The differences need no clamp, because every mean of values in −16380..16380
-stays in that range. Carrying green in eighths and the differences in quarters
+    S = 2 D8(a)          if split and |G(a) − G(y, x)| < |G(b) − G(y, x)|
+      = 2 D8(b)          if split and |G(b) − G(y, x)| < |G(a) − G(y, x)|
+      = D8(a) + D8(b)    otherwise
+
+A difference C built from a split pair is then limited to the range of the
+raw samples it came from::
+
+    L(v) = (8 v + 1 − G8(y, x)) >> 1
+    C'   = min(max(C, L(Imin)), L(Imax))
+
+Imin and Imax are the lowest and highest raw value of the pair at a G site and
+of all four diagonal samples at an R or B site. A diagonal difference is
+limited when its chosen pair is split, or for the mean when either pair is.
+The output color then stays within a DN of that range, where the plain mean
+could land thousands of DN off. Both rules leave smooth and gray detail
+alone, because there the differences of a pair agree to well under 512 DN.
+
+The differences need no clamp, because every value above stays in
+−16380..16380. Carrying green in eighths and the differences in quarters
 keeps the rounding error of Cr and Cb at an eighth of a DN. The range weights of
 the chroma filter amplify an error of their inputs, and with integer
 differences the error against a floating-point model reached several DN at
-some range tables. The diagonal gradients use the rounded G, so a
-floating-point model may decide differently. Such a model takes the green and
-diagonal decisions from this one.
+some range tables. The diagonal gradients and the pair choices use the
+rounded G, so a floating-point model may decide differently. Such a model
+takes the green, diagonal and pair decisions from this one.
 
 Chroma filter
 ~~~~~~~~~~~~~
@@ -187,10 +211,14 @@ its frame is in.
 Row flow
 --------
 
-Rows are the unit of flow control. A ring holds a row RAM per row (through
+Rows are the unit of flow control. Each ring is a ``stn_ring`` cell of
+``rtl/common``, a store (``stn_ring_store``) and a read schedule
+(``stn_ring_sched``). The store holds a row RAM per row (through
 ``stn_ram_sp``), each touched at most once per clock, and counts rows with
 free-running ``CNT_W``-bit counters of allocated, completed and released rows.
 Row n of the ring's stream (counted across frames) sits in ring row n mod ROWS.
+The cells take the frame geometry on ``regs_geometry`` and nothing else of a
+context.
 
 ============ ========= ======= ============================ ========================================
 Ring         Rows      Window  Producer                     Consumer
@@ -209,8 +237,9 @@ of these hold:
   same clock. The chroma ring's consumer has no next ring and instead issues
   each beat only against a credit from ``stn_dm_out`` (below).
 
-It then reads the row's W/P beats, one per clock, each beat reading the same
-entry of 2K + 1 ring rows. Row r + i of the window (i = −K..K) is frame row
+It then reads the row's W/P beats, one per clock, each beat taking the same
+beat of 2K + 1 ring rows (the RAMs are read once per word, see Row RAM
+packing). Row r + i of the window (i = −K..K) is frame row
 my(r + i). Each distinct row is read once and the mirror is done by a row
 select after the RAM, so no row RAM sees two accesses in one clock. Column
 mirroring is done in the consumer's window registers from the neighbouring
@@ -230,15 +259,63 @@ with the row. The consumer takes the frame's geometry and every other field
 from the context of the frame's row 0, and carries the context bit and the
 center row's flag through its pipeline into the next ring.
 
+Row RAM packing
+~~~~~~~~~~~~~~~
+
+A row RAM word holds as many whole beats as fit in ``RAM_WORD_W`` (256) bits,
+the width of one macro column (``rtl/include/stn_ring_defs.vh``). The counts
+are ``DM_RAW_WORD_BEATS``, ``DM_INTERP_WORD_BEATS`` and
+``DM_CHROMA_WORD_BEATS``. Beat b of a row sits in lane b mod WORD_BEATS of word
+b / WORD_BEATS, with lane 0 in the low bits.
+
+======== ========= ============== ========== ============== ================
+Ring     Beat bits Beats per word Word bits  Words per row  Macros per row
+======== ========= ============== ========== ============== ================
+raw      48        5              240        205            1
+interp   108       2              216        512            2
+chroma   168       1              168        1024           4
+======== ========= ============== ========== ============== ================
+
+The table is for the default build (P = 4, MAX_WIDTH 4096). At P = 2 the rings
+pack 10, 4 and 3 beats. The three rings take 62 ``fakeram7_256x256`` macros,
+where one beat per word needed 96. A row RAM deeper than one macro (256 words) is
+split by the store into tiles of 256 words, and the last tile is rounded up to
+a power of two, so no read can address past the end of an array at any build.
+
+The store collects a word's beats in its word register and writes the word
+once, with the word's last beat or with the row's last beat, so the last word of
+a row may be partial. The first beat of a word clears the lanes above it, so a
+partial word is written with zeros in its unused lanes. The word address and
+the lane come from counters. A row counts as complete in the clock its last word
+is written, the same clock as with one beat per word, so the row-ready latency
+and the line delay do not change.
+
+The schedule reads the RAMs only at the first beat of a word. The store keeps
+the later lanes of each window row in a shift register and sends one per beat,
+so a beat still reaches ``ring_valid`` DM_RING_RD_LAT (2) clocks after its
+issue, rows stream at one beat per clock with no gap, and a stall between two
+beats of a word only holds the register. The register costs (WORD_BEATS − 1)
+beats per window row: 960 flops in the raw ring and 324 in the interp ring at
+the default build.
+
+``stn_ring_sched`` can also read several stores in lockstep (parameter RINGS).
+It then starts a row only when every ring holds the rows its window needs,
+drives one set of read controls for all of them, releases the same rows in
+each and returns a flag per ring. The context bit and the geometry come from
+ring 0. The demosaic uses one store per schedule.
+
 Output and credits
 ~~~~~~~~~~~~~~~~~~
 
-``stn_dm_out`` holds DM_OUT_DEPTH (40) output beats in flops. It keeps a count
-of free entries that are not reserved, and reserves one when the chroma ring
-issues a read (``ring_issue``). ``out_credit`` is registered from that count
-after this cycle's issue and pop, and is high when it is above zero. A
-reserved beat always finds its entry, so downstream backpressure pauses the
-chroma ring's reads and no stall reaches the filter pipeline.
+``stn_dm_out`` holds DM_OUT_DEPTH (40) output beats in ``stn_credit_fifo``,
+a FIFO cell that also does the credit accounting. An entry is a beat with its
+five flags (sof, eol, eof, ctx and flag). The cell keeps a count of free
+entries, those neither filled nor reserved. An issue by the chroma ring
+(``ring_issue``) reserves an entry and a pop returns one. ``out_credit`` is
+registered from the count after this cycle's issue and pop, and is high when it
+is above zero. A reserved beat always finds its entry, so downstream
+backpressure pauses the chroma ring's reads and no stall reaches the filter
+pipeline.
 
 The chroma filter keeps at most two window beats in its window slots while
 the beats to their right are read (one at P = 4, two at P = 2). At the end of
@@ -274,14 +351,15 @@ Both totals are below DM_OUT_DEPTH − 4 (36), so the FIFO never limits an
 unstalled stream, and the ring can issue every clock while ``m_axis_tready``
 is high.
 
-The depth is not a power of two, so the 6-bit read pointer of ``stn_fifo`` can
-name entries 40 to 63, and synthesis warns about a read past the last entry.
-The warning is harmless. Both pointers are reset to zero and wrap from 39 to
-0, so they never hold such a value, and the read multiplexer is only larger
-by the unused codes. We keep 40 because a depth of 64 would add 24 entries of
-P·36 + 5 bits (about 3,600 flops at P = 4, 60% more than the FIFO has now)
-and buy no rate, since 40 already covers the latency with the margin that the
-credit loop needs.
+The synthesis flow refuses a memory array above 4096 bits, so the cell splits
+its storage into column slices of at most 4096 / DM_OUT_DEPTH bits (two slices
+of 102 and 47 bits for the 149-bit entry at P = 4). All slices share one write
+pointer, one read pointer, one level and one free count. Both pointers are one-hot and the head
+is an AND-OR of the entries, so no read can address a slot past the last entry
+although the depth is not a power of two. We keep 40 entries because a depth of
+64 would add 24 entries of P·36 + 5 bits (about 3,600 flops at P = 4, 60% more
+than the FIFO has now) and buy no rate, since 40 already covers the latency
+with the margin that the credit loop needs.
 
 ``m_axis_tdata`` is the FIFO head, and ``m_axis_tuser`` and ``m_axis_tlast``
 are the head's flags gated with ``m_axis_tvalid``. ``out_frame_done`` and
@@ -329,16 +407,16 @@ As in ``stn_top``, with the context geometry on ``regs_geometry`` (two
 the low 14 bits and height above). ``band_ready`` is the raw ring's
 ``ring_ready``.
 
-stn_dm_ring
-~~~~~~~~~~~
+stn_ring
+~~~~~~~~
 
-Parameters ROWS, HALF (K), PW (entry bits per pixel) and EXT_ALLOC (0 for the
-raw ring, 1 for the others).
+Parameters ROWS, HALF (K), PW (entry bits per pixel), WORD_BEATS (beats per
+row RAM word) and EXT_ALLOC (0 for the raw ring, 1 for the others).
 
 ================== ===== ================= ====================================================
 Signal             Dir   Width             Meaning
 ================== ===== ================= ====================================================
-regs_cfg           in    2·DM_CFG_W        both contexts, geometry read
+regs_geometry      in    2·GEOMETRY_W      both contexts' {height, width}, as for the ingress
 src_valid          in    1                 beat written
 ring_ready         out   1                 with EXT_ALLOC = 0, low at a row's first beat while
                                            no row is free; else always high

@@ -6,13 +6,15 @@ rtl/common/stn_rcp_rom.v
 rtl/common/stn_recip.v
 rtl/common/stn_lut_interp.v
 rtl/common/stn_ratio.v
+rtl/common/stn_credit_fifo.v
+rtl/common/stn_ring_store.v
+rtl/common/stn_ring_sched.v
+rtl/common/stn_ring.v
 rtl/units/stn_ingress.v
 rtl/units/stn_regs_lut.v
 rtl/units/stn_snr_delay.v
 rtl/units/stn_snr_tree.v
 rtl/units/stn_dm_regs.v
-rtl/units/stn_dm_ring_sched.v
-rtl/units/stn_dm_ring.v
 rtl/units/stn_dm_stage_side.v
 rtl/units/stn_dm_green.v
 rtl/units/stn_dm_rb.v

@@ -201,7 +201,7 @@ module stn_dm_top #(
         .irq_error       (irq_error)
     );
 
-    // Context geometry for the ingress
+    // Context geometry for the ingress and the rings
     genvar ctx;
     generate
         for (ctx = 0; ctx < NUM_CTX; ctx = ctx + 1) begin : g_geometry
@@ -247,39 +247,40 @@ module stn_dm_top #(
     );
 
     // RAW RING AND GREEN
-    stn_dm_ring #(
+    stn_ring #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
         .ROWS            (DM_RAW_ROWS),
         .HALF            (DM_GREEN_HALF),
         .PW              (DM_RAW_PW),
+        .WORD_BEATS      (DM_RAW_WORD_BEATS),
         .EXT_ALLOC       (0)
     ) u_raw_ring (
-        .clk       (clk),
-        .rst_n     (rst_sync_n),
-        .regs_cfg  (regs_cfg),
-        .src_valid (ing_valid),
-        .ring_ready(raw_ring_ready),
-        .src_data  (ing_data),
-        .src_ctx   (ing_ctx),
-        .src_sof   (ing_sof),
-        .src_eol   (ing_eol),
-        .src_flag  (ing_flag),
-        .src_alloc (1'b0),
-        .ring_free (raw_ring_free),
-        .dst_free  (interp_ring_free),
-        .ring_alloc(raw_ring_alloc),
-        .dst_ready (1'b1),
-        .ring_issue(raw_ring_issue),
-        .ring_valid(raw_ring_valid),
-        .ring_data (raw_ring_data),
-        .ring_ctx  (raw_ring_ctx),
-        .ring_sof  (raw_ring_sof),
-        .ring_sol  (raw_ring_sol),
-        .ring_eol  (raw_ring_eol),
-        .ring_eof  (raw_ring_eof),
-        .ring_flag (raw_ring_flag),
-        .ring_odd  (raw_ring_odd)
+        .clk          (clk),
+        .rst_n        (rst_sync_n),
+        .regs_geometry(regs_geometry),
+        .src_valid    (ing_valid),
+        .ring_ready   (raw_ring_ready),
+        .src_data     (ing_data),
+        .src_ctx      (ing_ctx),
+        .src_sof      (ing_sof),
+        .src_eol      (ing_eol),
+        .src_flag     (ing_flag),
+        .src_alloc    (1'b0),
+        .ring_free    (raw_ring_free),
+        .dst_free     (interp_ring_free),
+        .ring_alloc   (raw_ring_alloc),
+        .dst_ready    (1'b1),
+        .ring_issue   (raw_ring_issue),
+        .ring_valid   (raw_ring_valid),
+        .ring_data    (raw_ring_data),
+        .ring_ctx     (raw_ring_ctx),
+        .ring_sof     (raw_ring_sof),
+        .ring_sol     (raw_ring_sol),
+        .ring_eol     (raw_ring_eol),
+        .ring_eof     (raw_ring_eof),
+        .ring_flag    (raw_ring_flag),
+        .ring_odd     (raw_ring_odd)
     );
 
     stn_dm_green #(
@@ -312,39 +313,40 @@ module stn_dm_top #(
     );
 
     // INTERP RING AND RED AND BLUE
-    stn_dm_ring #(
+    stn_ring #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
         .ROWS            (DM_INTERP_ROWS),
         .HALF            (DM_RB_HALF),
         .PW              (DM_INTERP_PW),
+        .WORD_BEATS      (DM_INTERP_WORD_BEATS),
         .EXT_ALLOC       (1)
     ) u_interp_ring (
-        .clk       (clk),
-        .rst_n     (rst_sync_n),
-        .regs_cfg  (regs_cfg),
-        .src_valid (green_valid),
-        .ring_ready(interp_ring_ready),
-        .src_data  (green_data),
-        .src_ctx   (green_ctx),
-        .src_sof   (green_sof),
-        .src_eol   (green_eol),
-        .src_flag  (green_flag),
-        .src_alloc (raw_ring_alloc),
-        .ring_free (interp_ring_free),
-        .dst_free  (chroma_ring_free),
-        .ring_alloc(interp_ring_alloc),
-        .dst_ready (1'b1),
-        .ring_issue(interp_ring_issue),
-        .ring_valid(interp_ring_valid),
-        .ring_data (interp_ring_data),
-        .ring_ctx  (interp_ring_ctx),
-        .ring_sof  (interp_ring_sof),
-        .ring_sol  (interp_ring_sol),
-        .ring_eol  (interp_ring_eol),
-        .ring_eof  (interp_ring_eof),
-        .ring_flag (interp_ring_flag),
-        .ring_odd  (interp_ring_odd)
+        .clk          (clk),
+        .rst_n        (rst_sync_n),
+        .regs_geometry(regs_geometry),
+        .src_valid    (green_valid),
+        .ring_ready   (interp_ring_ready),
+        .src_data     (green_data),
+        .src_ctx      (green_ctx),
+        .src_sof      (green_sof),
+        .src_eol      (green_eol),
+        .src_flag     (green_flag),
+        .src_alloc    (raw_ring_alloc),
+        .ring_free    (interp_ring_free),
+        .dst_free     (chroma_ring_free),
+        .ring_alloc   (interp_ring_alloc),
+        .dst_ready    (1'b1),
+        .ring_issue   (interp_ring_issue),
+        .ring_valid   (interp_ring_valid),
+        .ring_data    (interp_ring_data),
+        .ring_ctx     (interp_ring_ctx),
+        .ring_sof     (interp_ring_sof),
+        .ring_sol     (interp_ring_sol),
+        .ring_eol     (interp_ring_eol),
+        .ring_eof     (interp_ring_eof),
+        .ring_flag    (interp_ring_flag),
+        .ring_odd     (interp_ring_odd)
     );
 
     stn_dm_rb #(
@@ -373,39 +375,40 @@ module stn_dm_top #(
     );
 
     // CHROMA RING, FILTER AND OUTPUT
-    stn_dm_ring #(
+    stn_ring #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
         .ROWS            (DM_CHROMA_ROWS),
         .HALF            (DM_CHROMA_HALF),
         .PW              (DM_CHROMA_PW),
+        .WORD_BEATS      (DM_CHROMA_WORD_BEATS),
         .EXT_ALLOC       (1)
     ) u_chroma_ring (
-        .clk       (clk),
-        .rst_n     (rst_sync_n),
-        .regs_cfg  (regs_cfg),
-        .src_valid (rb_valid),
-        .ring_ready(chroma_ring_ready),
-        .src_data  (rb_data),
-        .src_ctx   (rb_ctx),
-        .src_sof   (rb_sof),
-        .src_eol   (rb_eol),
-        .src_flag  (rb_flag),
-        .src_alloc (interp_ring_alloc),
-        .ring_free (chroma_ring_free),
-        .dst_free  (1'b1),
-        .ring_alloc(chroma_ring_alloc),
-        .dst_ready (out_credit),
-        .ring_issue(chroma_ring_issue),
-        .ring_valid(chroma_ring_valid),
-        .ring_data (chroma_ring_data),
-        .ring_ctx  (chroma_ring_ctx),
-        .ring_sof  (chroma_ring_sof),
-        .ring_sol  (chroma_ring_sol),
-        .ring_eol  (chroma_ring_eol),
-        .ring_eof  (chroma_ring_eof),
-        .ring_flag (chroma_ring_flag),
-        .ring_odd  (chroma_ring_odd)
+        .clk          (clk),
+        .rst_n        (rst_sync_n),
+        .regs_geometry(regs_geometry),
+        .src_valid    (rb_valid),
+        .ring_ready   (chroma_ring_ready),
+        .src_data     (rb_data),
+        .src_ctx      (rb_ctx),
+        .src_sof      (rb_sof),
+        .src_eol      (rb_eol),
+        .src_flag     (rb_flag),
+        .src_alloc    (interp_ring_alloc),
+        .ring_free    (chroma_ring_free),
+        .dst_free     (1'b1),
+        .ring_alloc   (chroma_ring_alloc),
+        .dst_ready    (out_credit),
+        .ring_issue   (chroma_ring_issue),
+        .ring_valid   (chroma_ring_valid),
+        .ring_data    (chroma_ring_data),
+        .ring_ctx     (chroma_ring_ctx),
+        .ring_sof     (chroma_ring_sof),
+        .ring_sol     (chroma_ring_sol),
+        .ring_eol     (chroma_ring_eol),
+        .ring_eof     (chroma_ring_eof),
+        .ring_flag    (chroma_ring_flag),
+        .ring_odd     (chroma_ring_odd)
     );
 
     stn_dm_chroma #(

@@ -4,13 +4,13 @@ bind stn_dm_top stn_dm_top_chk #(
     .MAX_HEIGHT      (MAX_HEIGHT)
 ) u_top_chk (.*);
 
-// PORT CHECKERS OF THE UNITS
+// PORT CHECKERS OF THE UNITS AND CELLS
 bind stn_dm_out stn_dm_out_port_chk #(
     .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
     .MAX_WIDTH       (MAX_WIDTH)
 ) u_out_port_chk (.*);
 
-bind stn_dm_ring stn_dm_ring_port_chk #(
+bind stn_ring stn_dm_ring_port_chk #(
     .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
     .MAX_WIDTH       (MAX_WIDTH),
     .ROWS            (ROWS),

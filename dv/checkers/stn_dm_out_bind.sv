@@ -13,8 +13,12 @@ bind stn_dm_out stn_dm_out_chk #(
     .m_axis_tuser  (m_axis_tuser),
     .m_axis_tlast  (m_axis_tlast),
     .out_frame_done(out_frame_done),
-    .out_row_flag  (out_row_flag),
-    .free_count    (free_count),
-    .fifo_level    (fifo_level),
-    .fifo_in_ready (fifo_in_ready)
+    .out_row_flag  (out_row_flag)
 );
+
+bind stn_credit_fifo stn_credit_fifo_chk #(
+    .DATA_W        (DATA_W),
+    .DEPTH         (DEPTH),
+    .MAX_ARRAY_BITS(MAX_ARRAY_BITS),
+    .LEVEL_W       (LEVEL_W)
+) u_fifo_chk (.*);

@@ -1,4 +1,4 @@
-// Invariants of stn_dm_out: credits, FIFO bounds and the output framing.
+// Invariants of stn_dm_out: credits at its ports and the output framing.
 module stn_dm_out_chk #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096
@@ -14,10 +14,7 @@ module stn_dm_out_chk #(
     m_axis_tuser,
     m_axis_tlast,
     out_frame_done,
-    out_row_flag,
-    free_count,
-    fifo_level,
-    fifo_in_ready
+    out_row_flag
 );
 
     `include "stn_dm_defs.vh"
@@ -25,8 +22,7 @@ module stn_dm_out_chk #(
     // Assertions sample the reset synchronously through disable iff, which is intended.
     /* verilator lint_off SYNCASYNCNET */
 
-    localparam LEVEL_W = $clog2(DM_OUT_DEPTH + 1);
-    localparam COUNT_W = LEVEL_W + 1;
+    localparam COUNT_W = $clog2(DM_OUT_DEPTH + 1) + 1;
 
     input wire clk;
     input wire rst_n;
@@ -40,9 +36,6 @@ module stn_dm_out_chk #(
     input wire m_axis_tlast;
     input wire out_frame_done;
     input wire out_row_flag;
-    input wire [LEVEL_W-1:0] free_count;
-    input wire [LEVEL_W-1:0] fifo_level;
-    input wire fifo_in_ready;
 
     // ISSUED BEATS NOT YET WRITTEN
     reg [COUNT_W-1:0] in_flight;
@@ -55,37 +48,18 @@ module stn_dm_out_chk #(
         end
     end
 
-    // FIFO BOUNDS
-    a_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n) chroma_valid |-> fifo_in_ready)
-    else $error("stn_dm_out: beat written into a full FIFO");
-
-    a_level_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) fifo_level <= LEVEL_W'(DM_OUT_DEPTH))
-    else $error("stn_dm_out: FIFO level %0d above its depth", fifo_level);
-
-    a_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> fifo_level != '0)
-    else $error("stn_dm_out: tvalid from an empty FIFO");
-
     // CREDITS
     a_issue_with_credit :
     assert property (@(posedge clk) disable iff (!rst_n) ring_issue |-> out_credit)
     else $error("stn_dm_out: beat issued without a credit");
 
-    a_credit_has_entry :
-    assert property (@(posedge clk) disable iff (!rst_n) out_credit |-> free_count != '0)
-    else $error("stn_dm_out: credit with no free entry");
-
     a_write_was_issued :
     assert property (@(posedge clk) disable iff (!rst_n) chroma_valid |-> in_flight != '0)
     else $error("stn_dm_out: beat written that was never issued");
 
-    a_accounting :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        COUNT_W'(free_count) + COUNT_W'(fifo_level) + in_flight == COUNT_W'(DM_OUT_DEPTH))
-    else $error("stn_dm_out: free %0d + filled %0d + in flight %0d is not the depth", free_count, fifo_level,
-                in_flight);
+    a_in_flight_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) in_flight <= COUNT_W'(DM_OUT_DEPTH))
+    else $error("stn_dm_out: %0d beats in flight", in_flight);
 
     // OUTPUT FRAMING
     a_tuser_low :

@@ -1,10 +1,11 @@
-// Invariants of stn_dm_ring: RAM ports, row counts, allocation, read latency and framing.
+// Invariants of a ring store: RAM ports, row counts and allocation.
 module stn_dm_ring_chk #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
     parameter ROWS             = 8,
     parameter HALF             = 2,
     parameter PW               = 12,
+    parameter WORD_BEATS       = 1,
     parameter EXT_ALLOC        = 0
 ) (
     clk,
@@ -13,18 +14,8 @@ module stn_dm_ring_chk #(
     ring_ready,
     src_alloc,
     ring_free,
-    dst_free,
-    ring_alloc,
-    dst_ready,
     ring_issue,
-    ring_valid,
-    ring_ctx,
-    ring_sof,
-    ring_sol,
-    ring_eol,
-    ring_eof,
-    ring_flag,
-    ring_odd,
+    sched_word_start,
     ram_wr_req,
     ram_rd_req,
     rows_alloc,
@@ -34,7 +25,7 @@ module stn_dm_ring_chk #(
     wr_row_open
 );
 
-    `include "stn_dm_defs.vh"
+    `include "stn_consts.vh"
 
     // Assertions sample the reset synchronously through disable iff, which is intended.
     /* verilator lint_off SYNCASYNCNET */
@@ -45,18 +36,8 @@ module stn_dm_ring_chk #(
     input wire ring_ready;
     input wire src_alloc;
     input wire ring_free;
-    input wire dst_free;
-    input wire ring_alloc;
-    input wire dst_ready;
     input wire ring_issue;
-    input wire ring_valid;
-    input wire ring_ctx;
-    input wire ring_sof;
-    input wire ring_sol;
-    input wire ring_eol;
-    input wire ring_eof;
-    input wire ring_flag;
-    input wire ring_odd;
+    input wire sched_word_start;
     input wire [ROWS-1:0] ram_wr_req;
     input wire [ROWS-1:0] ram_rd_req;
     input wire [CNT_W-1:0] rows_alloc;
@@ -108,6 +89,15 @@ module stn_dm_ring_chk #(
 
             c_read_complete :
             cover property (@(posedge clk) disable iff (!rst_n) ram_rd_req[k] && (age + 1'b1 == complete));
+
+            // Rows that are complete and not released may still be read by a window.
+            a_write_unread :
+            assert property (@(posedge clk) disable iff (!rst_n) ram_wr_req[k] |-> !slot_complete)
+            else $error("write into ring row %0d, which a window can still read (age %0d, %0d complete)", k, age,
+                        complete);
+
+            c_write_unread :
+            cover property (@(posedge clk) disable iff (!rst_n) ram_wr_req[k] && (complete + 1'b1 == RING_ROWS));
         end
     endgenerate
 
@@ -159,44 +149,23 @@ module stn_dm_ring_chk #(
         end
     endgenerate
 
-    // READ HANDSHAKES
-    a_alloc_dst_free :
-    assert property (@(posedge clk) disable iff (!rst_n) ring_alloc |-> dst_free)
-    else $error("row started while the next ring has no free row");
-
-    c_alloc_dst_free :
-    cover property (@(posedge clk) disable iff (!rst_n) $past(!dst_free) && ring_alloc);
-
-    a_issue_ready :
-    assert property (@(posedge clk) disable iff (!rst_n) ring_issue |-> dst_ready)
-    else $error("beat issued while dst_ready is low");
-
-    c_issue_ready :
-    cover property (@(posedge clk) disable iff (!rst_n) ring_issue ##1 !dst_ready ##1 ring_issue);
-
-    // READ LATENCY
-    a_valid_after_issue :
-    assert property (@(posedge clk) disable iff (!rst_n) ring_issue |-> ##DM_RING_RD_LAT ring_valid)
-    else $error("ring_valid missing %0d clocks after ring_issue", DM_RING_RD_LAT);
-
-    a_valid_from_issue :
-    assert property (@(posedge clk) disable iff (!rst_n) ring_valid |-> $past(ring_issue, DM_RING_RD_LAT))
-    else $error("ring_valid without ring_issue %0d clocks before", DM_RING_RD_LAT);
-
-    c_valid_after_issue :
-    cover property (@(posedge clk) disable iff (!rst_n) ring_issue ##1 !ring_issue ##1 ring_issue);
-
-    c_valid_from_issue :
-    cover property (@(posedge clk) disable iff (!rst_n) ring_valid && ring_eol ##1 ring_valid && ring_sol);
-
-    // FRAMING
-    a_framing_quiet :
+    // PACKED READS
+    // A beat reads the RAMs only when it opens a word, and every issue reads at least the center row.
+    a_read_on_word :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !ring_valid |-> !(ring_sof || ring_sol || ring_eol || ring_eof || ring_ctx || ring_flag || ring_odd))
-    else $error("framing output high while ring_valid is low");
+        (ram_rd_req != '0) == (ring_issue && sched_word_start))
+    else $error("row RAM read %b with issue %b, word start %b", ram_rd_req, ring_issue, sched_word_start);
 
-    c_framing_quiet :
-    cover property (@(posedge clk) disable iff (!rst_n) ring_valid && ring_eof ##1 ring_valid && ring_sof);
+    generate
+        if (WORD_BEATS > 1) begin : g_packed
+            c_read_on_word :
+            cover property (@(posedge clk) disable iff (!rst_n) ring_issue && !sched_word_start);
+
+            c_stall_in_word :
+            cover property (@(posedge clk) disable iff (!rst_n)
+                ring_issue && sched_word_start ##1 !ring_issue ##1 ring_issue && !sched_word_start);
+        end
+    endgenerate
 
     /* verilator lint_on SYNCASYNCNET */
 

@@ -1,6 +1,6 @@
-// Port invariants of stn_dm_ring: allocation against free rows, occupancy, read latency, framing.
+// Port invariants of stn_ring: allocation against free rows, occupancy, read latency, framing.
 //
-// bind stn_dm_ring stn_dm_ring_port_chk #(
+// bind stn_ring stn_dm_ring_port_chk #(
 //     .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
 //     .MAX_WIDTH       (MAX_WIDTH),
 //     .ROWS            (ROWS),
@@ -27,10 +27,13 @@ module stn_dm_ring_port_chk #(
     input logic dst_ready,
     input logic ring_issue,
     input logic ring_valid,
+    input logic ring_ctx,
     input logic ring_sof,
     input logic ring_sol,
     input logic ring_eol,
-    input logic ring_eof
+    input logic ring_eof,
+    input logic ring_flag,
+    input logic ring_odd
 );
 
   `include "stn_dm_defs.vh"
@@ -162,7 +165,19 @@ module stn_dm_ring_port_chk #(
   else $error("frame start or end away from a row start or end: sof %b sol %b eol %b eof %b",
               ring_sof, ring_sol, ring_eol, ring_eof);
 
+  a_framing_quiet : assert property (@(posedge clk) disable iff (!rst_n)
+      !ring_valid |-> !(ring_sof || ring_sol || ring_eol || ring_eof || ring_ctx || ring_flag || ring_odd))
+  else $error("framing output high while ring_valid is low");
+
   // COVERS
+  c_alloc_dst_free : cover property (@(posedge clk) disable iff (!rst_n) $past(!dst_free) && ring_alloc);
+  c_issue_ready : cover property (@(posedge clk) disable iff (!rst_n)
+      ring_issue ##1 !dst_ready ##1 ring_issue);
+  c_issue_gap : cover property (@(posedge clk) disable iff (!rst_n) ring_issue ##1 !ring_issue ##1 ring_issue);
+  c_rows_back_to_back : cover property (@(posedge clk) disable iff (!rst_n)
+      ring_valid && ring_eol ##1 ring_valid && ring_sol);
+  c_frames_adjacent : cover property (@(posedge clk) disable iff (!rst_n)
+      ring_valid && ring_eof ##1 ring_valid && ring_sof);
   c_ring_full : cover property (@(posedge clk) rst_n && held == ROWS);
   c_frames_back_to_back : cover property (@(posedge clk)
       rst_n && ring_valid && ring_eof && allocated - released > HALF + 1);

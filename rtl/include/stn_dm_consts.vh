@@ -1,6 +1,7 @@
 // Constants of the demosaic block that no build parameter changes.
 
 `include "stn_consts.vh"
+`include "stn_ring_defs.vh"
 
 /* verilator lint_off UNUSEDPARAM */
 

@@ -21,4 +21,9 @@ localparam DM_GREEN_WIN_W   = (2 * DM_GREEN_HALF + 1) * DM_RAW_BEAT_W;
 localparam DM_RB_WIN_W      = (2 * DM_RB_HALF + 1) * DM_INTERP_BEAT_W;
 localparam DM_CHROMA_WIN_W  = (2 * DM_CHROMA_HALF + 1) * DM_CHROMA_BEAT_W;
 
+// RING PACKING (whole beats per row RAM word)
+localparam DM_RAW_WORD_BEATS    = (RAM_WORD_W >= 2 * DM_RAW_BEAT_W) ? RAM_WORD_W / DM_RAW_BEAT_W : 1;
+localparam DM_INTERP_WORD_BEATS = (RAM_WORD_W >= 2 * DM_INTERP_BEAT_W) ? RAM_WORD_W / DM_INTERP_BEAT_W : 1;
+localparam DM_CHROMA_WORD_BEATS = (RAM_WORD_W >= 2 * DM_CHROMA_BEAT_W) ? RAM_WORD_W / DM_CHROMA_BEAT_W : 1;
+
 /* verilator lint_on UNUSEDPARAM */

@@ -28,16 +28,14 @@ module stn_dm_out #(
     `include "stn_dm_defs.vh"
 
     localparam META_W = 5;  // {flag, ctx, eof, eol, sof}
+    localparam ENTRY_W = DM_OUT_W + META_W;
     localparam LEVEL_W = $clog2(DM_OUT_DEPTH + 1);
-
-    localparam [LEVEL_W-1:0] FREE_ALL = DM_OUT_DEPTH;
-    localparam [LEVEL_W-1:0] FREE_ONE = 1;
 
     // PORTS
     input wire clk;
     input wire rst_n;
     input wire ring_issue;
-    output reg out_credit;
+    output wire out_credit;
     input wire chroma_valid;
     input wire [DM_OUT_W-1:0] chroma_data;
     input wire chroma_ctx;
@@ -56,56 +54,30 @@ module stn_dm_out #(
     output wire out_flag_ctx;
 
     // FIFO
-    // One FIFO per pixel lane and one for the flags, all pushed and popped together,
-    // so that no array exceeds the size that synthesis builds from registers. Every
-    // beat written here was issued against a reserved entry, so in_ready is always
-    // high when a beat arrives and is not looked at.
+    // Every beat written here was issued against a reserved entry, so the FIFO
+    // never refuses a write. Its counts are left to the checker.
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [DM_PPC:0] lane_in_ready;
-    wire [DM_PPC:0] lane_valid;
-    wire [(DM_PPC+1)*LEVEL_W-1:0] lane_level;
-    wire fifo_in_ready = &lane_in_ready;
-    wire [LEVEL_W-1:0] fifo_level = lane_level[DM_PPC*LEVEL_W+:LEVEL_W];
+    wire [LEVEL_W-1:0] fifo_level;
+    wire [LEVEL_W-1:0] fifo_free;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [META_W-1:0] head;
+    wire [ META_W-1:0] head;
 
-    genvar lane;
-
-    generate
-        for (lane = 0; lane < DM_PPC; lane = lane + 1) begin : g_lane
-            stn_fifo #(
-                .DATA_W(DM_RGB_W),
-                .DEPTH (DM_OUT_DEPTH)
-            ) u_fifo (
-                .clk      (clk),
-                .rst_n    (rst_n),
-                .in_valid (chroma_valid),
-                .in_ready (lane_in_ready[lane]),
-                .in_data  (chroma_data[lane*DM_RGB_W+:DM_RGB_W]),
-                .out_valid(lane_valid[lane]),
-                .out_ready(m_axis_tready),
-                .out_data (m_axis_tdata[lane*DM_RGB_W+:DM_RGB_W]),
-                .level    (lane_level[lane*LEVEL_W+:LEVEL_W])
-            );
-        end
-    endgenerate
-
-    stn_fifo #(
-        .DATA_W(META_W),
+    stn_credit_fifo #(
+        .DATA_W(ENTRY_W),
         .DEPTH (DM_OUT_DEPTH)
-    ) u_meta_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (chroma_valid),
-        .in_ready (lane_in_ready[DM_PPC]),
-        .in_data  ({chroma_flag, chroma_ctx, chroma_eof, chroma_eol, chroma_sof}),
-        .out_valid(lane_valid[DM_PPC]),
-        .out_ready(m_axis_tready),
-        .out_data (head),
-        .level    (lane_level[DM_PPC*LEVEL_W+:LEVEL_W])
+    ) u_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_reserve(ring_issue),
+        .in_credit (out_credit),
+        .in_valid  (chroma_valid),
+        .in_data   ({chroma_flag, chroma_ctx, chroma_eof, chroma_eol, chroma_sof, chroma_data}),
+        .out_valid (m_axis_tvalid),
+        .out_ready (m_axis_tready),
+        .out_data  ({head, m_axis_tdata}),
+        .level     (fifo_level),
+        .free_count(fifo_free)
     );
-
-    assign m_axis_tvalid = lane_valid[DM_PPC];
 
     wire head_sof = head[0];
     wire head_eol = head[1];
@@ -121,22 +93,5 @@ module stn_dm_out #(
     assign out_done_ctx   = out_frame_done && head_ctx;
     assign out_row_flag   = pop && head_eol && head_flag;
     assign out_flag_ctx   = out_row_flag && head_ctx;
-
-    // CREDITS
-    // free_count holds the entries that are neither filled nor reserved by an issued
-    // beat, so a reserved beat always finds its entry.
-    reg [LEVEL_W-1:0] free_count;
-    wire [LEVEL_W-1:0] free_next = free_count - (ring_issue ? FREE_ONE : {LEVEL_W{1'b0}}) +
-        (pop ? FREE_ONE : {LEVEL_W{1'b0}});
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            free_count <= FREE_ALL;
-            out_credit <= 1'b0;
-        end else begin
-            free_count <= free_next;
-            out_credit <= (free_next != {LEVEL_W{1'b0}});
-        end
-    end
 
 endmodule

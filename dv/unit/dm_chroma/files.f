@@ -1,6 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/unit
-rtl/common/stn_fifo.v
+rtl/common/stn_credit_fifo.v
 rtl/common/stn_rcp_rom.v
 rtl/common/stn_recip.v
 rtl/common/stn_lut_interp.v
@@ -13,5 +13,6 @@ rtl/units/stn_dm_chroma_pixel.v
 rtl/units/stn_dm_chroma.v
 rtl/units/stn_dm_out.v
 dv/checkers/stn_dm_out_chk.sv
+dv/checkers/stn_credit_fifo_chk.sv
 dv/checkers/stn_dm_out_bind.sv
 dv/unit/dm_chroma/tb_dm_chroma.sv

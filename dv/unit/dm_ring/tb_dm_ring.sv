@@ -4,7 +4,10 @@ module tb_dm_ring #(
     parameter ROWS             = 8,
     parameter HALF             = 2,
     parameter PW               = 12,
-    parameter EXT_ALLOC        = 0
+    parameter WORD_BEATS       = 1,
+    parameter EXT_ALLOC        = 0,
+    parameter RINGS            = 1,
+    parameter RING1_LAG        = 3               // clocks ring 1's writes trail ring 0's
 );
 
 `include "stn_dm_defs.vh"
@@ -19,6 +22,7 @@ module tb_dm_ring #(
     localparam TALL_H   = 4096;
     localparam LAT      = 3;                 // last beat accepted to the first read that needs the row
     localparam FAST_FRAMES = 4;              // unstalled frames at the start of a run
+    localparam LAG      = (RINGS > 1) ? RING1_LAG : 0;
 
     // traffic of one frame
     localparam MODE_FAST     = 0;            // no gaps, consumer always ready
@@ -32,7 +36,7 @@ module tb_dm_ring #(
     always #1 clk = ~clk;
 
     // DUT PORTS
-    logic [2*DM_CFG_W-1:0] regs_cfg;
+    logic [NUM_CTX*GEOMETRY_W-1:0] regs_geometry;
     logic                  src_valid;
     wire                   ring_ready;
     logic [BEAT_W-1:0]     src_data;
@@ -54,42 +58,191 @@ module tb_dm_ring #(
     wire                   ring_eol;
     wire                   ring_eof;
     wire                   ring_flag;
+    wire  [RINGS-1:0]      ring_flags;
+    wire  [WINDOW_W-1:0]   ring_data1;       // ring 1, inverted data
     wire                   ring_odd;
 
-    stn_dm_ring #(
-        .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-        .MAX_WIDTH       (MAX_WIDTH),
-        .ROWS            (ROWS),
-        .HALF            (HALF),
-        .PW              (PW),
-        .EXT_ALLOC       (EXT_ALLOC)
-    ) dut (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .regs_cfg  (regs_cfg),
-        .src_valid (src_valid),
-        .ring_ready(ring_ready),
-        .src_data  (src_data),
-        .src_ctx   (src_ctx),
-        .src_sof   (src_sof),
-        .src_eol   (src_eol),
-        .src_flag  (src_flag),
-        .src_alloc (src_alloc),
-        .ring_free (ring_free),
-        .dst_free  (dst_free),
-        .ring_alloc(ring_alloc),
-        .dst_ready (dst_ready),
-        .ring_issue(ring_issue),
-        .ring_valid(ring_valid),
-        .ring_data (ring_data),
-        .ring_ctx  (ring_ctx),
-        .ring_sof  (ring_sof),
-        .ring_sol  (ring_sol),
-        .ring_eol  (ring_eol),
-        .ring_eof  (ring_eof),
-        .ring_flag (ring_flag),
-        .ring_odd  (ring_odd)
-    );
+    assign ring_flag = ring_flags[0];
+
+    generate
+        if (RINGS == 1) begin : g_one_ring
+            assign ring_data1 = ~ring_data;
+
+            stn_ring #(
+                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+                .MAX_WIDTH       (MAX_WIDTH),
+                .ROWS            (ROWS),
+                .HALF            (HALF),
+                .PW              (PW),
+                .WORD_BEATS      (WORD_BEATS),
+                .EXT_ALLOC       (EXT_ALLOC)
+            ) dut (
+                .clk          (clk),
+                .rst_n        (rst_n),
+                .regs_geometry(regs_geometry),
+                .src_valid    (src_valid),
+                .ring_ready   (ring_ready),
+                .src_data     (src_data),
+                .src_ctx      (src_ctx),
+                .src_sof      (src_sof),
+                .src_eol      (src_eol),
+                .src_flag     (src_flag),
+                .src_alloc    (src_alloc),
+                .ring_free    (ring_free),
+                .dst_free     (dst_free),
+                .ring_alloc   (ring_alloc),
+                .dst_ready    (dst_ready),
+                .ring_issue   (ring_issue),
+                .ring_valid   (ring_valid),
+                .ring_data    (ring_data),
+                .ring_ctx     (ring_ctx),
+                .ring_sof     (ring_sof),
+                .ring_sol     (ring_sol),
+                .ring_eol     (ring_eol),
+                .ring_eof     (ring_eof),
+                .ring_flag    (ring_flags),
+                .ring_odd     (ring_odd)
+            );
+        end else begin : g_two_rings
+            // Two stores read in lockstep. Ring 1 takes ring 0's beats inverted and RING1_LAG
+            // clocks later, so the schedule must wait for the later ring.
+            localparam ROW_WORDS = (MAX_WIDTH / P + WORD_BEATS - 1) / WORD_BEATS;
+            localparam REL_W = $clog2(HALF + 2);
+
+            logic [RING1_LAG-1:0] lag_valid = '0;
+            logic [RING1_LAG-1:0] lag_ctx;
+            logic [RING1_LAG-1:0] lag_sof;
+            logic [RING1_LAG-1:0] lag_eol;
+            logic [RING1_LAG-1:0] lag_flag;
+            logic [BEAT_W-1:0]    lag_data[RING1_LAG];
+
+            always @(posedge clk) begin
+                lag_valid <= {lag_valid[RING1_LAG-2:0], src_valid && ring_ready};
+                lag_ctx   <= {lag_ctx[RING1_LAG-2:0], src_ctx};
+                lag_sof   <= {lag_sof[RING1_LAG-2:0], src_sof};
+                lag_eol   <= {lag_eol[RING1_LAG-2:0], src_eol};
+                lag_flag  <= {lag_flag[RING1_LAG-2:0], src_flag};
+                lag_data[0] <= ~src_data;
+                for (int i = 1; i < RING1_LAG; i++) lag_data[i] <= lag_data[i-1];
+            end
+
+            wire [2*CNT_W-1:0]          rows_done;
+            wire [2*ROWS-1:0]           row_ctx;
+            wire [2*ROWS-1:0]           row_flag;
+            wire [ROWS-1:0]             sched_rd_req;
+            wire [$clog2(ROW_WORDS)-1:0] sched_rd_addr;
+            wire                        sched_word_start;
+            wire [(2*HALF+1)*ROWS-1:0]  sched_sel;
+            wire [REL_W-1:0]            sched_release;
+            wire [1:0]                  store_ready;
+            wire [1:0]                  store_free;
+
+            assign ring_ready = store_ready[0];
+            assign ring_free  = store_free[0];
+
+            stn_ring_store #(
+                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+                .MAX_WIDTH       (MAX_WIDTH),
+                .ROWS            (ROWS),
+                .HALF            (HALF),
+                .PW              (PW),
+                .WORD_BEATS      (WORD_BEATS),
+                .EXT_ALLOC       (EXT_ALLOC)
+            ) u_store0 (
+                .clk             (clk),
+                .rst_n           (rst_n),
+                .src_valid       (src_valid),
+                .ring_ready      (store_ready[0]),
+                .src_data        (src_data),
+                .src_ctx         (src_ctx),
+                .src_sof         (src_sof),
+                .src_eol         (src_eol),
+                .src_flag        (src_flag),
+                .src_alloc       (src_alloc),
+                .ring_free       (store_free[0]),
+                .rows_done       (rows_done[0+:CNT_W]),
+                .row_ctx         (row_ctx[0+:ROWS]),
+                .row_flag        (row_flag[0+:ROWS]),
+                .ring_issue      (ring_issue),
+                .sched_rd_req    (sched_rd_req),
+                .sched_rd_addr   (sched_rd_addr),
+                .sched_word_start(sched_word_start),
+                .sched_sel       (sched_sel),
+                .sched_release   (sched_release),
+                .ring_data       (ring_data)
+            );
+
+            stn_ring_store #(
+                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+                .MAX_WIDTH       (MAX_WIDTH),
+                .ROWS            (ROWS),
+                .HALF            (HALF),
+                .PW              (PW),
+                .WORD_BEATS      (WORD_BEATS),
+                .EXT_ALLOC       (EXT_ALLOC)
+            ) u_store1 (
+                .clk             (clk),
+                .rst_n           (rst_n),
+                .src_valid       (lag_valid[RING1_LAG-1]),
+                .ring_ready      (store_ready[1]),
+                .src_data        (lag_data[RING1_LAG-1]),
+                .src_ctx         (lag_ctx[RING1_LAG-1]),
+                .src_sof         (lag_sof[RING1_LAG-1]),
+                .src_eol         (lag_eol[RING1_LAG-1]),
+                .src_flag        (lag_flag[RING1_LAG-1]),
+                .src_alloc       (src_alloc),
+                .ring_free       (store_free[1]),
+                .rows_done       (rows_done[CNT_W+:CNT_W]),
+                .row_ctx         (row_ctx[ROWS+:ROWS]),
+                .row_flag        (row_flag[ROWS+:ROWS]),
+                .ring_issue      (ring_issue),
+                .sched_rd_req    (sched_rd_req),
+                .sched_rd_addr   (sched_rd_addr),
+                .sched_word_start(sched_word_start),
+                .sched_sel       (sched_sel),
+                .sched_release   (sched_release),
+                .ring_data       (ring_data1)
+            );
+
+            stn_ring_sched #(
+                .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+                .MAX_WIDTH       (MAX_WIDTH),
+                .ROWS            (ROWS),
+                .HALF            (HALF),
+                .WORD_BEATS      (WORD_BEATS),
+                .RINGS           (2)
+            ) u_sched (
+                .clk             (clk),
+                .rst_n           (rst_n),
+                .regs_geometry   (regs_geometry),
+                .rows_done       (rows_done),
+                .row_ctx         (row_ctx[0+:ROWS]),
+                .row_flag        (row_flag),
+                .dst_free        (dst_free),
+                .dst_ready       (dst_ready),
+                .ring_alloc      (ring_alloc),
+                .ring_issue      (ring_issue),
+                .sched_rd_req    (sched_rd_req),
+                .sched_rd_addr   (sched_rd_addr),
+                .sched_word_start(sched_word_start),
+                .sched_sel       (sched_sel),
+                .sched_release   (sched_release),
+                .ring_valid      (ring_valid),
+                .ring_ctx        (ring_ctx),
+                .ring_sof        (ring_sof),
+                .ring_sol        (ring_sol),
+                .ring_eol        (ring_eol),
+                .ring_eof        (ring_eof),
+                .ring_flag       (ring_flags),
+                .ring_odd        (ring_odd)
+            );
+
+            // Both stores allocate and release together.
+            always @(posedge clk) begin
+                if (rst_n && store_free[1] !== store_free[0]) fail("ring_free differs between the two stores");
+            end
+        end
+    endgenerate
 
     // RANDOM STREAMS
     localparam RS_PLAN  = 0;
@@ -260,6 +413,13 @@ module tb_dm_ring #(
             want[i*BEAT_W+:BEAT_W] = fdata[e.f][y*beats+e.b];
         end
         last = (e.b == beats - 1);
+        if (RINGS > 1) begin
+            if (ring_data1 !== ~want || ring_flags[RINGS-1] !== fr_flag[e.f][e.y]) begin
+                fail($sformatf("frame %0d row %0d beat %0d: ring 1 window or flag differs", e.f, e.y, e.b));
+            end else begin
+                n_pass++;
+            end
+        end
         if (ring_data !== want) begin
             fail($sformatf("frame %0d row %0d beat %0d: window differs", e.f, e.y, e.b));
             for (int i = 0; i < WIN; i++) begin
@@ -425,7 +585,7 @@ module tb_dm_ring #(
                 if (EXT_ALLOC == 0 && wr_beat == 0) allocs++;
                 if (EXT_ALLOC != 0 && wr_row >= allocs) fail($sformatf("row %0d written before its allocation", wr_row));
                 if (src_eol) begin
-                    done_cycle[wr_row] = cycle;
+                    done_cycle[wr_row] = cycle + LAG;
                     wr_row++;
                     wr_beat = 0;
                 end else begin
@@ -456,9 +616,7 @@ module tb_dm_ring #(
             // a context is free once the last beat of its previous frame has left
             while (ctx_busy[fr_ctx[f]]) @(negedge clk);
             ctx_busy[fr_ctx[f]] = 1'b1;
-            for (int i = 0; i < DM_CFG_W; i++) regs_cfg[fr_ctx[f]*DM_CFG_W+i] = 1'(rnd(RS_SRC));
-            regs_cfg[fr_ctx[f]*DM_CFG_W+DM_CFG_WIDTH_LSB+:WIDTH_W]   = WIDTH_W'(fr_w[f]);
-            regs_cfg[fr_ctx[f]*DM_CFG_W+DM_CFG_HEIGHT_LSB+:HEIGHT_W] = HEIGHT_W'(fr_h[f]);
+            regs_geometry[fr_ctx[f]*GEOMETRY_W+:GEOMETRY_W] = {HEIGHT_W'(fr_h[f]), WIDTH_W'(fr_w[f])};
 
             for (int y = 0; y < fr_h[f]; y++) begin
                 if (mode == MODE_SLOW_SRC) repeat (pick(RS_SRC, 0, 3 * beats)) @(negedge clk);
@@ -573,15 +731,16 @@ module tb_dm_ring #(
         alloc_cycle = new[nrows];
         start_cycle = new[nrows];
         foreach (start_cycle[n]) start_cycle[n] = 0;
-        $display("dm_ring: seed %0d, P %0d, MAX_WIDTH %0d, ROWS %0d, HALF %0d, PW %0d, EXT_ALLOC %0d, %0d frames",
-                 seed, P, MAX_WIDTH, ROWS, HALF, PW, EXT_ALLOC, nf);
+        $display("dm_ring: seed %0d, P %0d, MAX_WIDTH %0d, ROWS %0d, HALF %0d, PW %0d, WORD_BEATS %0d, EXT_ALLOC %0d, RINGS %0d, %0d frames",
+                 seed, P, MAX_WIDTH, ROWS, HALF, PW, WORD_BEATS, EXT_ALLOC, RINGS, nf);
+        if (RINGS > 1 && EXT_ALLOC == 0) fail("two rings are tested with external allocation only");
         for (int f = 0; f < nf; f++) begin
             $display("  frame %0d: %0dx%0d ctx %0d mode %0d", f, fr_w[f], fr_h[f], fr_ctx[f], fr_mode[f]);
         end
         pipe1      = '{1'b0, 0, 0, 0};
         pipe2      = '{1'b0, 0, 0, 0};
         ctx_busy   = '{1'b0, 1'b0};
-        regs_cfg   = '0;
+        regs_geometry = '0;
         src_valid  = 1'b0;
         src_data   = '0;
         src_ctx    = 1'b0;

@@ -1,13 +1,15 @@
-// Read schedule of a demosaic row ring: row starts, window row selects, beat issue and row release.
-module stn_dm_ring_sched #(
+// Read schedule of one or more row rings read in lockstep: row starts, window selects, beat issue and release.
+module stn_ring_sched #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
     parameter ROWS             = 8,
-    parameter HALF             = 2
+    parameter HALF             = 2,
+    parameter WORD_BEATS       = 1,
+    parameter RINGS            = 1
 ) (
     clk,
     rst_n,
-    regs_cfg,
+    regs_geometry,
     rows_done,
     row_ctx,
     row_flag,
@@ -17,22 +19,28 @@ module stn_dm_ring_sched #(
     ring_issue,
     sched_rd_req,
     sched_rd_addr,
-    sched_release,
-    sched_sol,
-    sched_eol,
+    sched_word_start,
     sched_sel,
-    sched_first,
-    sched_last,
-    sched_ctx,
-    sched_flag,
-    sched_odd
+    sched_release,
+    ring_valid,
+    ring_ctx,
+    ring_sof,
+    ring_sol,
+    ring_eol,
+    ring_eof,
+    ring_flag,
+    ring_odd
 );
 
-    `include "stn_dm_defs.vh"
+    `include "stn_consts.vh"
 
+    localparam ROW_BEATS = MAX_WIDTH / PIXELS_PER_CLOCK;
+    localparam BEAT_AW = $clog2(ROW_BEATS);
+    localparam ROW_WORDS = (ROW_BEATS + WORD_BEATS - 1) / WORD_BEATS;
+    localparam WORD_AW = $clog2(ROW_WORDS);
     localparam WINDOW_ROWS = 2 * HALF + 1;
     localparam REL_W = $clog2(HALF + 2);
-    localparam P_SHIFT = $clog2(DM_PPC);
+    localparam P_SHIFT = $clog2(PIXELS_PER_CLOCK);
     localparam [REL_W-1:0] HALF_R = HALF[REL_W-1:0];
     localparam [REL_W-1:0] ALL_R = HALF_R + 1'b1;  // rows left at the end of a frame
     localparam [HEIGHT_W-1:0] HALF_H = HALF[HEIGHT_W-1:0];
@@ -40,31 +48,30 @@ module stn_dm_ring_sched #(
     // PORTS
     input wire clk;
     input wire rst_n;
-    // Only the geometry of each context is read here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [2*DM_CFG_W-1:0] regs_cfg;
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [CNT_W-1:0] rows_done;
-    input wire [ROWS-1:0] row_ctx;
-    input wire [ROWS-1:0] row_flag;
+    input wire [NUM_CTX*GEOMETRY_W-1:0] regs_geometry;
+    input wire [RINGS*CNT_W-1:0] rows_done;
+    input wire [ROWS-1:0] row_ctx;  // ring 0
+    input wire [RINGS*ROWS-1:0] row_flag;
     input wire dst_free;
     input wire dst_ready;
     output wire ring_alloc;
     output wire ring_issue;
     output wire [ROWS-1:0] sched_rd_req;
-    output wire [DM_BEAT_AW-1:0] sched_rd_addr;
-    output wire [REL_W-1:0] sched_release;  // rows released this clock
-    output wire sched_sol;
-    output wire sched_eol;
+    output wire [WORD_AW-1:0] sched_rd_addr;
+    output wire sched_word_start;
     output reg [WINDOW_ROWS*ROWS-1:0] sched_sel;  // row of the last start, one-hot slot per window row
-    output reg sched_first;
-    output reg sched_last;
-    output reg sched_ctx;
-    output reg sched_flag;
-    output reg sched_odd;
+    output wire [REL_W-1:0] sched_release;  // rows released this clock
+    output reg ring_valid;
+    output reg ring_ctx;
+    output reg ring_sof;
+    output reg ring_sol;
+    output reg ring_eol;
+    output reg ring_eof;
+    output reg [RINGS-1:0] ring_flag;
+    output reg ring_odd;
 
     // Slot of the row d rows below the one in one-hot slot v.
-    function [ROWS-1:0] rotate;
+    function automatic [ROWS-1:0] rotate;
         input [ROWS-1:0] v;
         input integer d;
         integer s;
@@ -76,29 +83,31 @@ module stn_dm_ring_sched #(
     endfunction
 
     // CONTEXT GEOMETRY
-    wire    [         WIDTH_W-1:0] cfg_width0 = regs_cfg[DM_CFG_WIDTH_LSB+:WIDTH_W];
-    wire    [         WIDTH_W-1:0] cfg_width1 = regs_cfg[DM_CFG_W+DM_CFG_WIDTH_LSB+:WIDTH_W];
-    wire    [        HEIGHT_W-1:0] cfg_height0 = regs_cfg[DM_CFG_HEIGHT_LSB+:HEIGHT_W];
-    wire    [        HEIGHT_W-1:0] cfg_height1 = regs_cfg[DM_CFG_W+DM_CFG_HEIGHT_LSB+:HEIGHT_W];
+    wire    [      GEOMETRY_W-1:0] geometry0 = regs_geometry[0+:GEOMETRY_W];
+    wire    [      GEOMETRY_W-1:0] geometry1 = regs_geometry[GEOMETRY_W+:GEOMETRY_W];
+    wire    [         WIDTH_W-1:0] cfg_width0 = geometry0[WIDTH_W-1:0];
+    wire    [         WIDTH_W-1:0] cfg_width1 = geometry1[WIDTH_W-1:0];
+    wire    [        HEIGHT_W-1:0] cfg_height0 = geometry0[WIDTH_W+:HEIGHT_W];
+    wire    [        HEIGHT_W-1:0] cfg_height1 = geometry1[WIDTH_W+:HEIGHT_W];
 
     // PLANNED ROW
-    // The next row to start. Its frame geometry is taken once the frame's row 0 is complete,
-    // its descriptor a clock later and its readiness a clock after that, all while the
-    // previous row streams.
+    // The next row to start. Its frame geometry is taken once the frame's row 0 is complete
+    // in ring 0, its descriptor a clock later and its readiness in every ring a clock after
+    // that, all while the previous row streams.
     reg     [           CNT_W-1:0] plan_center;  // stream row number
     reg     [            ROWS-1:0] plan_slot;
     reg     [        HEIGHT_W-1:0] plan_left;  // rows of the frame below it
     reg     [           REL_W-1:0] plan_top;  // rows above it, at most HALF
     reg                            plan_first;
     reg                            plan_odd;
-    reg                            plan_flag;
+    reg     [           RINGS-1:0] plan_flag;
     reg                            frame_ok;
     reg                            frame_ctx;
-    reg     [      DM_BEAT_AW-1:0] frame_beats_m1;
+    reg     [         BEAT_AW-1:0] frame_beats_m1;
     reg                            plan_ok;
     reg                            ready_q;
 
-    wire    [           CNT_W-1:0] ahead = rows_done - plan_center;
+    wire    [           CNT_W-1:0] ahead = rows_done[0+:CNT_W] - plan_center;
     wire                           center_done = (ahead != {CNT_W{1'b0}});
     wire                           first_ctx = |(row_ctx & plan_slot);
     wire    [         WIDTH_W-1:0] first_width = first_ctx ? cfg_width1 : cfg_width0;
@@ -153,24 +162,50 @@ module stn_dm_ring_sched #(
         end
     end
 
+    // RING READINESS
+    // Every ring must hold the rows below the center that the window reads.
+    wire [RINGS-1:0] rings_ready;
+
+    genvar ring;
+    generate
+        for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_ring
+            wire [CNT_W-1:0] ring_ahead = rows_done[ring*CNT_W+:CNT_W] - plan_center;
+
+            assign rings_ready[ring] = (ring_ahead > {{(CNT_W - REL_W) {1'b0}}, plan_below});
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    plan_flag[ring] <= 1'b0;
+                end else begin
+                    plan_flag[ring] <= |(row_flag[ring*ROWS+:ROWS] & plan_slot);
+                end
+            end
+        end
+    endgenerate
+
     // STREAMED ROW
-    reg                   active;
-    reg  [DM_BEAT_AW-1:0] beat;
-    reg  [DM_BEAT_AW-1:0] stream_beats_m1;
-    reg  [      ROWS-1:0] stream_mask;
-    reg  [     REL_W-1:0] stream_release;
+    reg                active;
+    reg  [BEAT_AW-1:0] beat;
+    reg  [BEAT_AW-1:0] stream_beats_m1;
+    reg  [   ROWS-1:0] stream_mask;
+    reg  [  REL_W-1:0] stream_release;
+    reg                stream_first;
+    reg                stream_last;
+    reg                stream_ctx;
+    reg  [  RINGS-1:0] stream_flag;
+    reg                stream_odd;
+    wire               word_start;
 
-    wire                  start = !active && ready_q && dst_free;
-    wire                  beat_last = active && (beat == stream_beats_m1);
-    wire                  row_end = ring_issue && beat_last;
+    wire               start = !active && ready_q && dst_free;
+    wire               beat_last = active && (beat == stream_beats_m1);
+    wire               row_end = ring_issue && beat_last;
+    wire               beat_sol = (beat == {BEAT_AW{1'b0}});
 
-    assign ring_alloc    = start;
-    assign ring_issue    = (active || start) && dst_ready;
-    assign sched_rd_req  = {ROWS{ring_issue}} & (active ? stream_mask : plan_mask);
-    assign sched_rd_addr = beat;
-    assign sched_release = row_end ? stream_release : {REL_W{1'b0}};
-    assign sched_sol     = (beat == {DM_BEAT_AW{1'b0}});
-    assign sched_eol     = beat_last;
+    assign ring_alloc       = start;
+    assign ring_issue       = (active || start) && dst_ready;
+    assign sched_rd_req     = {ROWS{ring_issue && word_start}} & (active ? stream_mask : plan_mask);
+    assign sched_word_start = word_start;
+    assign sched_release    = row_end ? stream_release : {REL_W{1'b0}};
 
     // PLAN PIPELINE
     always @(posedge clk or negedge rst_n) begin
@@ -181,10 +216,9 @@ module stn_dm_ring_sched #(
             plan_top       <= {REL_W{1'b0}};
             plan_first     <= 1'b1;
             plan_odd       <= 1'b0;
-            plan_flag      <= 1'b0;
             frame_ok       <= 1'b0;
             frame_ctx      <= 1'b0;
-            frame_beats_m1 <= {DM_BEAT_AW{1'b0}};
+            frame_beats_m1 <= {BEAT_AW{1'b0}};
             plan_ok        <= 1'b0;
             ready_q        <= 1'b0;
             plan_below     <= {REL_W{1'b0}};
@@ -193,8 +227,7 @@ module stn_dm_ring_sched #(
             plan_release   <= {REL_W{1'b0}};
             plan_last      <= 1'b0;
         end else begin
-            plan_flag <= |(row_flag & plan_slot);
-            ready_q   <= !start && plan_ok && (ahead > {{(CNT_W - REL_W) {1'b0}}, plan_below});
+            ready_q <= !start && plan_ok && (&rings_ready);
 
             if (start) begin
                 plan_center <= plan_center + 1'b1;
@@ -215,7 +248,7 @@ module stn_dm_ring_sched #(
                 if (!frame_ok && center_done) begin
                     frame_ok       <= 1'b1;
                     frame_ctx      <= first_ctx;
-                    frame_beats_m1 <= first_beats_m1[DM_BEAT_AW-1:0];
+                    frame_beats_m1 <= first_beats_m1[BEAT_AW-1:0];
                     plan_left      <= first_height - 1'b1;
                 end
                 if (frame_ok && !plan_ok) begin
@@ -236,16 +269,16 @@ module stn_dm_ring_sched #(
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             active          <= 1'b0;
-            beat            <= {DM_BEAT_AW{1'b0}};
-            stream_beats_m1 <= {DM_BEAT_AW{1'b0}};
+            beat            <= {BEAT_AW{1'b0}};
+            stream_beats_m1 <= {BEAT_AW{1'b0}};
             stream_mask     <= {ROWS{1'b0}};
             stream_release  <= {REL_W{1'b0}};
             sched_sel       <= {(WINDOW_ROWS * ROWS) {1'b0}};
-            sched_first     <= 1'b0;
-            sched_last      <= 1'b0;
-            sched_ctx       <= 1'b0;
-            sched_flag      <= 1'b0;
-            sched_odd       <= 1'b0;
+            stream_first    <= 1'b0;
+            stream_last     <= 1'b0;
+            stream_ctx      <= 1'b0;
+            stream_flag     <= {RINGS{1'b0}};
+            stream_odd      <= 1'b0;
         end else begin
             if (start) begin
                 active          <= 1'b1;
@@ -253,17 +286,82 @@ module stn_dm_ring_sched #(
                 stream_mask     <= plan_mask;
                 stream_release  <= plan_release;
                 sched_sel       <= plan_sel;
-                sched_first     <= plan_first;
-                sched_last      <= plan_last;
-                sched_ctx       <= frame_ctx;
-                sched_flag      <= plan_flag;
-                sched_odd       <= plan_odd;
+                stream_first    <= plan_first;
+                stream_last     <= plan_last;
+                stream_ctx      <= frame_ctx;
+                stream_flag     <= plan_flag;
+                stream_odd      <= plan_odd;
             end else if (row_end) begin
                 active <= 1'b0;
             end
             if (ring_issue) begin
-                beat <= beat_last ? {DM_BEAT_AW{1'b0}} : beat + 1'b1;
+                beat <= beat_last ? {BEAT_AW{1'b0}} : beat + 1'b1;
             end
+        end
+    end
+
+    // WORD ADDRESS
+    // Only a word's first beat reads the RAMs, and the rings hold the word for its later beats.
+    generate
+        if (WORD_BEATS == 1) begin : g_word_one
+            assign word_start    = 1'b1;
+            assign sched_rd_addr = beat;
+        end else begin : g_word_lanes
+            reg [WORD_BEATS-1:0] lane;  // one-hot
+            reg [   WORD_AW-1:0] word;
+
+            assign word_start    = lane[0];
+            assign sched_rd_addr = word;
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    lane <= {{(WORD_BEATS - 1) {1'b0}}, 1'b1};
+                    word <= {WORD_AW{1'b0}};
+                end else if (ring_issue) begin
+                    if (beat_last) begin
+                        lane <= {{(WORD_BEATS - 1) {1'b0}}, 1'b1};
+                        word <= {WORD_AW{1'b0}};
+                    end else if (lane[WORD_BEATS-1]) begin
+                        lane <= {{(WORD_BEATS - 1) {1'b0}}, 1'b1};
+                        word <= word + 1'b1;
+                    end else begin
+                        lane <= {lane[WORD_BEATS-2:0], 1'b0};
+                    end
+                end
+            end
+        end
+    endgenerate
+
+    // OUTPUT STAGE
+    reg issue_s1;
+    reg sol_s1;
+    reg eol_s1;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            issue_s1   <= 1'b0;
+            sol_s1     <= 1'b0;
+            eol_s1     <= 1'b0;
+            ring_valid <= 1'b0;
+            ring_ctx   <= 1'b0;
+            ring_sof   <= 1'b0;
+            ring_sol   <= 1'b0;
+            ring_eol   <= 1'b0;
+            ring_eof   <= 1'b0;
+            ring_flag  <= {RINGS{1'b0}};
+            ring_odd   <= 1'b0;
+        end else begin
+            issue_s1   <= ring_issue;
+            sol_s1     <= ring_issue && beat_sol;
+            eol_s1     <= ring_issue && beat_last;
+            ring_valid <= issue_s1;
+            ring_ctx   <= issue_s1 && stream_ctx;
+            ring_sof   <= sol_s1 && stream_first;
+            ring_sol   <= sol_s1;
+            ring_eol   <= eol_s1;
+            ring_eof   <= eol_s1 && stream_last;
+            ring_flag  <= {RINGS{issue_s1}} & stream_flag;
+            ring_odd   <= issue_s1 && stream_odd;
         end
     end
 

@@ -1,0 +1,13 @@
+bind stn_ring stn_dm_ring_port_chk #(
+    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+    .MAX_WIDTH       (MAX_WIDTH),
+    .ROWS            (ROWS),
+    .HALF            (HALF),
+    .EXT_ALLOC       (EXT_ALLOC)
+) u_ring_port_chk (.*);
+
+bind stn_ram_sp stn_dm_ram_chk #(
+    .DATA_W(DATA_W),
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_ram_chk (.*);

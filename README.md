@@ -239,9 +239,6 @@ layout, equivalence proof or formal proof yet, so it is not part of the release.
   scenes it gains only +1.4 to +2.4 dB, below the 3 dB target. Neither scene is in
   dm_cpsnr_target. These figures come from scripts run on the model, not from a case in the
   repository.
-- Demosaic: the row rings map every row RAM to fakeram7_256x256 macros, of which the raw ring
-  uses 48 bits and the chroma ring 168, so the 96 macros take 264,181 µm² where narrower macros
-  would take less.
-- Demosaic: the output FIFO has 40 entries, not a power of two, so synthesis warns that a read
-  could pass the end of its storage. Both pointers wrap at 39, so the read never does
-  (design specification, Output and credits).
+- Demosaic: the row rings pack whole beats into 256-bit RAM words (62 fakeram7_256x256 macros
+  instead of 96), but the chroma ring's 168-bit beat fits only once per word, so its 44 macros
+  leave a third of their bits unused (design specification, Row RAM packing).
