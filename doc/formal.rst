@@ -1,8 +1,9 @@
 Formal proofs
 =============
 
-We prove the FIFO, the read burst splitter and the write master with
-SymbiYosys at small sizes. Each proof is a harness module that instantiates the
+We prove the FIFO, the read burst splitter and the write master of
+``stn_top``, and the frame contexts, the output FIFO and the row ring of the
+demosaic, with SymbiYosys at small sizes. Each proof is a harness module that instantiates the
 unit, drives its inputs freely under a few assumptions and checks immediate
 assertions every clock. All proofs below are complete k-induction proofs, so no
 result depends on a bound. Every harness also has cover statements, which we
@@ -13,13 +14,17 @@ the assumptions do not block the design.
 count of passes and failures. A task that times out (120 s), errors or ends
 undecided counts as failed. The same properties are written as concurrent
 assertions in the simulation checkers ``stn_formal_fifo_chk``,
-``stn_formal_ar_chk`` and ``stn_formal_wr_chk``, which are bound to the same
-units.
+``stn_formal_ar_chk`` and ``stn_formal_wr_chk`` (``dv/checkers/stn_formal_chk.sv``)
+and ``stn_dm_formal_regs_chk``, ``stn_dm_formal_fifo_chk`` and
+``stn_dm_formal_ring_chk`` (``dv/checkers/stn_dm_formal_chk.sv``), which are
+bound to the same units. In simulation the assumptions of a proof become
+assertions, so the tests check that the rest of the block keeps them.
 
 Results
 -------
 
-Run on 8 cores with the bitwuzla solver:
+Run on 8 cores with the bitwuzla solver. The demosaic's tasks are in the
+section Demosaic below.
 
 ======================== ======================================== ============= ======= ========
 Task                     Size                                     Method, k     Result  Time
@@ -41,7 +46,8 @@ stn_wr_pack/ppc4         P 4, MAX_WIDTH 256                       induction, 4  
 stn_wr_pack/reach        P 4                                      cover, 12     reached 0.8 s
 ======================== ======================================== ============= ======= ========
 
-ADDR_WIDTH is 32 in every proof. The whole run takes about 70 s. No assertion
+ADDR_WIDTH is 32 in every proof. The whole run, the demosaic's tasks
+included, takes about 4 minutes on a loaded machine. No assertion
 failed on the RTL. As a check of the harnesses we broke each unit by hand in
 a scratch copy (the FIFO's full test, pointer wrap and stored data, the read
 credit compare, the 4 KB tail test, the ``wlast`` compare, the B credit, the W
@@ -138,3 +144,143 @@ Limits
 - Yosys with ``read_slang`` ignores the ``anyseq`` attribute and ties such a
   register to an undefined constant, so a free harness variable must be an
   input of the harness top module.
+
+Demosaic
+--------
+
+The demosaic proofs follow the same pattern. Each harness drives the unit
+from free inputs, and a small set of assumptions stands for the rest of the
+block.
+
+======================== ========================================= ============ ======= ======
+Task                     Size                                      Method, k    Result  Time
+======================== ========================================= ============ ======= ======
+stn_dm_regs/prove        P 2, MAX_WIDTH 32, MAX_HEIGHT 16          induction, 4 proved  3.9 s
+stn_dm_regs/reach        same                                      cover, 24    reached 8.1 s
+stn_credit_fifo/depth3   DATA_W 4, DEPTH 3, two slices             induction, 2 proved  1.1 s
+stn_credit_fifo/depth5   DATA_W 8, DEPTH 5, slices of 3, 3, 2      induction, 2 proved  1.5 s
+stn_credit_fifo/depth40  DATA_W 4, DEPTH 40, two slices            induction, 2 proved  51.2 s
+stn_credit_fifo/reach5   DEPTH 5                                   cover, 16    reached 1.8 s
+stn_ring/interp_w1       ROWS 5, HALF 1, EXT_ALLOC 1, WORD_BEATS 1 induction, 4 proved  3.1 s
+stn_ring/interp_w2       ROWS 5, HALF 1, EXT_ALLOC 1, WORD_BEATS 2 induction, 4 proved  3.5 s
+stn_ring/raw_w1          ROWS 8, HALF 2, EXT_ALLOC 0, WORD_BEATS 1 induction, 4 proved  5.4 s
+stn_ring/raw_w3          ROWS 8, HALF 2, EXT_ALLOC 0, WORD_BEATS 3 induction, 4 proved  5.1 s
+stn_ring/reach_interp_w2 ROWS 5, HALF 1, WORD_BEATS 2, P 4         cover, 48    reached 24.2 s
+======================== ========================================= ============ ======= ======
+
+The ring proofs run at P 2 with MAX_WIDTH 16 (8 beats per row), one bit per
+pixel and frame heights of 8 to 16 rows. WORD_BEATS 3 leaves a partial word
+at every row end. The cover task of the ring runs at P 4 (4 beats per row),
+so that a frame end is reached within 48 clocks. All proofs are complete
+k-induction proofs. No assertion failed on the RTL. We broke each unit by hand
+in a scratch copy (the grant's context test, the close's context, the height
+parity test, the credit's release on pop, the credit taken from the old free
+count, the ring's free test, the ring's readiness compare and the release
+count at a frame end). Every change made its proof fail, and a bounded run of
+the broken copy found a trace that breaks an assertion.
+
+Frame contexts
+~~~~~~~~~~~~~~
+
+``stn_dm_regs`` is proved with APB and every other input free. The harness
+follows the contexts at the ports: a context is open from the clock after its
+grant until the clock after the ``out_frame_done`` that closes it. The
+environment keeps these rules, which the ingress and ``stn_dm_out`` follow:
+
+- ``ing_sof_req`` stays high until its answer and is low in the clock after
+  it.
+- ``out_frame_done`` names an open context, the older one when both are open.
+
+The assertions are:
+
+- A grant names the next context in turn, and that context is closed.
+- A context's registers change only in the clock of its own grant, and then
+  hold the registers of the clock in which the request rose. A context is
+  therefore never reloaded while a beat of its frame can be in the block.
+- A request whose registers hold an illegal geometry is dropped exactly 2
+  clocks after it rises. The harness checks legality on its own copy of the
+  width and height.
+- A legal request is granted in clock max(t + 3, f + 1), where t is the clock
+  in which the request rose and f the first clock from t on in which the next
+  context is closed at the ports. A request that finds a context free is
+  therefore granted 3 clocks after it rises, and a request that waits is
+  granted 2 clocks after the ``out_frame_done`` that frees its context.
+- Because frames close in order, a free context is always the next one, so a
+  request waits only while both contexts are open.
+
+Output FIFO
+~~~~~~~~~~~
+
+``stn_credit_fifo`` is proved on its own ports. The harness counts beats in
+flight, which are reserved and not yet written. The environment reserves only
+against ``in_credit`` and writes only while a beat is in flight, as the chroma
+ring and filter do. The assertions are:
+
+- Free entries, filled entries and beats in flight add up to DEPTH in every
+  clock, so a reserved beat always finds its entry.
+- ``level`` never exceeds DEPTH, and no beat is written while the FIFO is
+  full.
+- ``in_credit`` is high exactly when the free count is above zero, except in
+  the first clock after reset, when it is low.
+- Both one-hot pointers match the harness's indices, and the read pointer
+  trails the write pointer by ``level``.
+- One write, chosen freely, is followed until it leaves, with the tagged token
+  of the ``stn_fifo`` proof. Its data are in every slice of its entry and
+  leave exactly when every entry ahead of it has left.
+
+DEPTH 40 is the demosaic's depth, and DEPTH 3 and 5 make the slices uneven.
+
+Row ring
+~~~~~~~~
+
+``stn_ring`` is proved with one store and one schedule (RINGS 1), in the
+interp ring's shape (external allocation) and the raw ring's shape (own
+allocation). ``dst_free`` and ``dst_ready`` are free, so the window may stall
+at any beat. The environment is:
+
+- Both contexts hold one legal geometry for the whole run.
+- A row has at most MAX_WIDTH/P beats.
+- With EXT_ALLOC 1 the producer allocates only while ``ring_free`` is high and
+  starts a row only after it has allocated it.
+
+The harness counts rows allocated, written, started as a center and
+released, with the slot of the next of each, and keeps the mask of slots that
+hold a complete row that is not yet released. The assertions are:
+
+- Released ≤ complete ≤ allocated and allocated − released ≤ ROWS, in the
+  ring's own CNT_W-bit counters.
+- While a row streams, and in the clock it starts, every slot of its read
+  mask holds a complete row that is not released, and none of them is
+  written.
+- No complete row is written before it is released, and no row RAM is read
+  and written in one clock.
+- The k-th row start takes stream row k as its center: the planned slot is
+  slot k of the rotation, the center is in the read mask, and the rows up to
+  the window's lowest row are complete.
+
+Induction needs the schedule's state tied to the counts: the rows kept above
+the center, the rows of the frame left below it, the descriptor of the
+planned row and the release of the streaming row. These are asserted as
+well.
+
+Note that the proof script marks the functions of ``stn_ring_sched`` as
+``automatic`` in its own copy of the file. With a static function, read_slang
+shares the arguments of ``rotate`` between the two processes that call it and
+reports multiple drivers for ``plan_slot``. The change does not alter the
+function's results, and the proof fails to build if the function is renamed.
+Declaring the function automatic in the RTL would remove the step.
+
+Limits of the demosaic proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The ring proof keeps the geometry fixed. In the block a context is only
+  reloaded once its frame has left, but a change of geometry between frames
+  is left to simulation.
+- The ring's data path (word packing, the held words, the window row select
+  and its mirror) is not proved. The unit test of the ring and the demosaic
+  tests compare it with the model.
+- No progress property is proved for the ring or the output FIFO. For the
+  frame contexts the answer bound is exact.
+- Statistics, interrupts and register reads of ``stn_dm_regs`` are not proved.
+- ``stn_dm_out``'s framing around the FIFO and the filter's use of credits are
+  covered by simulation only.

@@ -11,6 +11,9 @@ dv/checkers/stn_dm_regs_bind.sv
 dv/checkers/stn_dm_ring_chk.sv
 dv/checkers/stn_dm_ring_bind.sv
 dv/checkers/stn_dm_out_chk.sv
+dv/checkers/stn_credit_fifo_chk.sv
 dv/checkers/stn_dm_out_bind.sv
 dv/checkers/stn_dm_color_chk.sv
 dv/checkers/stn_dm_color_bind.sv
+dv/checkers/stn_dm_formal_chk.sv
+dv/checkers/stn_dm_formal_bind.sv
