@@ -25,6 +25,14 @@ P_dm_ppc2      := PIXELS_PER_CLOCK=2
 P_dm_width256  := MAX_WIDTH=256
 P_dm_width8192 := MAX_WIDTH=8192
 
+# HDR merge block: its file list and shipped builds
+HDR_RTL_LIST    := rtl/stn_hdr_top.f
+HDR_BUILDS      := hdr_default hdr_ppc2 hdr_width256 hdr_width8192
+P_hdr_default   :=
+P_hdr_ppc2      := PIXELS_PER_CLOCK=2
+P_hdr_width256  := MAX_WIDTH=256
+P_hdr_width8192 := MAX_WIDTH=8192
+
 .PHONY: all ci lint lint-verilator lint-slang format test elab formal coverage synth mutants clean
 
 all: lint test elab
@@ -45,6 +53,11 @@ lint-verilator:
 	  echo "verilator lint: $$b"; \
 	  verilator --lint-only -Wall -Irtl/include rtl/stn_lint.vlt -f $(DM_RTL_LIST) $(MACROS) --top-module stn_dm_top $$params; \
 	done
+	@set -e; for b in $(HDR_BUILDS); do \
+	  params=""; for p in $$(make -s --no-print-directory print-params B=$$b); do params="$$params -G$$p"; done; \
+	  echo "verilator lint: $$b"; \
+	  verilator --lint-only -Wall -Irtl/include rtl/stn_lint.vlt -f $(HDR_RTL_LIST) $(MACROS) --top-module stn_hdr_top $$params; \
+	done
 
 lint-slang:
 	@set -e; for b in $(BUILDS); do \
@@ -57,10 +70,15 @@ lint-slang:
 	  echo "slang lint: $$b"; \
 	  slang -q -Irtl/include -f $(DM_RTL_LIST) $(MACROS) --top stn_dm_top $$params; \
 	done
+	@set -e; for b in $(HDR_BUILDS); do \
+	  params=""; for p in $$(make -s --no-print-directory print-params B=$$b); do params="$$params -G $$p"; done; \
+	  echo "slang lint: $$b"; \
+	  slang -q -Irtl/include -f $(HDR_RTL_LIST) $(MACROS) --top stn_hdr_top $$params; \
+	done
 
 # Verible formatting of the RTL in place, with the project's settings
 format:
-	verible-verilog-format --flagfile=rtl/verible.flags --inplace rtl/stn_top.v rtl/stn_dm_top.v rtl/units/*.v rtl/common/*.v
+	verible-verilog-format --flagfile=rtl/verible.flags --inplace rtl/stn_top.v rtl/stn_dm_top.v rtl/stn_hdr_top.v rtl/units/*.v rtl/common/*.v
 
 print-params:
 	@echo $(P_$(B))
@@ -68,6 +86,7 @@ print-params:
 test:
 	$(PYTHON) dv/model/selftest.py
 	$(PYTHON) dv/model/dm_selftest.py
+	$(PYTHON) dv/model/hdr_selftest.py
 	$(PYTHON) dv/run_tests.py --list dv/tests/ci.txt
 
 # Line and branch coverage of the RTL on Verilator over the CI tests

@@ -41,17 +41,88 @@ dv/model/hdr_selftest.py         hand-worked checks and a pixel-by-pixel scalar 
 dv/tests/cases/hdr_*.py          one scenario per test
 ================================ ===============================================================
 
+Stimulus
+--------
+
+A case is generated with::
+
+    python3 dv/model/hdr_scenario.py <scenario> --out build/cases/<scenario>
+
+The format is that of the demosaic, except as follows.
+
+- config.json names ``"block": "hdr"`` and a build of two parameters
+  (PIXELS_PER_CLOCK, MAX_WIDTH). The runner sends every case whose name
+  starts with ``hdr_`` to the HDR testbench and file lists.
+- Each source has its own script, hg_stim.txt and lg_stim.txt, of ``B``
+  (beat), ``I`` (idle clocks), ``Z`` and ``E`` lines. stim.txt keeps the
+  register accesses, drains, resets and the end of test.
+- ``Z n`` is a sync point. Each of the three scripts waits there until all
+  three have reached it, and they leave together in the same clock. Both
+  sources therefore start a phase in the same cycle, and an ``I`` line on one
+  of them sets the skew in clocks. A reset follows a sync point, so the beats
+  after it are presented in the cycle ``rst_n`` falls when the sources run
+  through the reset.
+- ``PRES`` and ``ACC`` count beats of the HG stream. A write timed on them is
+  placed ahead of the sync point of its phase, so it is armed before the
+  phase's first beat.
+- Expected beats in expect.txt are 16P bits wide.
+- model_frames.npz holds per pair both inputs with their row flags, the
+  output, wm and wsat, the context, the sides (joined or absent), the
+  statistics and FRAME_STATUS.
+
+The builder never lets a register write or a status read race the sources:
+a control line after beats, or beats after a control line, get a sync point
+between them, and a write during a frame must be timed on an HG beat. Between
+sync points it places every beat on one clock axis from the ``B`` and ``I``
+lines, as if no input were held, and takes the pairing decisions of the
+interface specification on that axis:
+
+- a request is raised 1 clock after a ``tuser`` beat is accepted and 2 after
+  a missing start of frame, and an opening request is granted 3 clocks later
+  when a context is free,
+- a partner joins when its request comes at most PAIR_WINDOW clocks after the
+  grant, and is absent from the first clock after that,
+- a late partner is discarded while the other stream has fewer than H/2 rows
+  in its ring (2 clocks after acceptance),
+- a silent stream is ended PAIR_WINDOW clocks after the other stream first
+  meets a full ring, which it places at the row ten rows past the oldest row
+  the read side still needs,
+- a timed write before the opening beat's presentation is in the snapshot,
+  one completing in that cycle or the next is modelled both ways.
+
+A grant that waits for a context, and every time after downstream stalls,
+is known only within a range. The builder fails the case when a decision
+falls inside its range, so a case that passes depends on no timing the
+block is free to choose. A pair still waiting for its partner at a sync
+point is refused for the same reason.
+
 Testbench
 ---------
 
-``tb_hdr_top`` shares the driver, APB master, sink, scoreboard and watchdog
-with the other testbenches through stn_tb_common.svh, and has two stream
-sources, HG and LG. Each source takes its own ``B`` commands with blanking,
-malformed rows and dropped frames, and the stimulus fixes the clock of every
-start beat relative to the other stream. The sink backpressures at random
-from ``sink_stall_pct``. Ready drops are counted per input after the first
-beat, and row_times.txt holds the edges of the first and last accepted beat
-of every input row of both streams and every output row.
+``tb_hdr_top`` (dv/tb/tb_hdr.f) shares the driver, APB master, sink,
+scoreboard and watchdog with the other testbenches through
+stn_tb_common.svh, which it follows under the ``s_axis`` names for the HG
+stream. Its own parts are the LG source, the two source scripts, the sync
+points and the checks below.
+
+================== =====================================================================
+Part               Role
+================== =====================================================================
+driver             runs stim.txt, with ``Z`` lines added through the bench's own commands
+HG source          runs hg_stim.txt through the shared beat task, with the hold for
+                   accesses timed before a presentation
+LG source          runs lg_stim.txt, one beat per ``B`` line until it is accepted
+output sink        random ``m_axis_tready`` from ``sink_stall_pct`` and ``sink_stall_run``
+scoreboard         compares every output beat in order with expect.txt
+input stall count  cycles with ``tvalid`` high and ``tready`` low after the stream's first
+                   beat, HG in ready_drop.txt and LG in ready_drop_lg.txt
+first access       an access placed right after a reset has its setup phase in the first
+                   cycle out of reset and must complete at the next edge
+watchdog           no transfer for ``watchdog`` cycles while the driver waits, or a source
+                   held that long, fails the case, and ``max_cycles`` caps the run
+row times          row_times.txt, one line per row: ``H``, ``L`` or ``M``, frame, row and
+                   the edges of its first and last accepted beat
+================== =====================================================================
 
 Checkers
 --------
@@ -63,12 +134,19 @@ stn_hdr_top_chk      a_quiet_in_reset,               no ready, valid or interrup
                      a_pready_after_reset            ``pready`` high in the first cycle after it
 \                    a_framing_low, a_out_known      ``m_axis_tuser`` and ``tlast`` low without
                                                      valid, no unknown value on the stream ports
-\                    a_in_stable, a_out_stable       stream payloads held until ready, on all three
-\                    a_apb_setup, a_pready,          APB phases and answers
-                     a_apb_known
-\                    a_irq_masked                    interrupts only with their IRQ_ENABLE bit
-\                    a_one_output_per_pair           one output frame of the programmed shape per
-                                                     granted pair, in order
+\                    a_hg_stable, a_lg_stable,       stream payloads held until ready, on all three
+                     a_out_stable
+\                    a_apb_setup, a_apb_wait,        APB phases and answers
+                     a_pready, a_apb_known
+\                    a_irq_masked, a_irq_done_held,  interrupts only with their IRQ_ENABLE bit, and
+                     a_irq_error_held                held until a W1C write, an IRQ_ENABLE write or
+                                                     a reset
+\                    a_out_sof, a_out_eol,           every output frame W x H beats of its pair's
+                     a_out_row_length                geometry with ``tuser`` and ``tlast`` in place,
+                                                     or rows of one length when GEOMETRY was
+                                                     written since output frame k − 2 closed
+\                    a_out_has_input                 no output frame without a frame start on an
+                                                     input to pair it with
 stn_hdr_regs_chk     a_ack_req, a_ack_pulse,         frame-start handshake per stream; skip only
                      a_skip_ack, a_drop_ack          with ack, never with drop
 \                    a_join_window,                  a join only with n ≤ PAIR_WINDOW, a frame end
@@ -130,7 +208,8 @@ merged output bit exact, framing                     hdr_smoke, every case
 MODE 0 to 3, motion enable on and off                hdr_modes
 mirrored edges on all four sides, quad boxes         hdr_mirror_edges, hdr_small_frames
 smallest frame 16 x 8, widest frame                  hdr_small_frames, hdr_build_width8192
-skew of two rows, HG first and LG first              hdr_skew_hg_lead, hdr_skew_lg_lead
+skew of two rows, HG first and LG first              hdr_skew_hg_lead_2rows,
+                                                     hdr_skew_lg_lead_2rows
 skew of three rows, leading stream held              hdr_skew_held
 frame lost in HG, in LG, in both                     hdr_frame_lost_hg, hdr_frame_lost_lg,
                                                      hdr_frame_lost_both
@@ -177,38 +256,95 @@ Targets
 -------
 
 Each target is a case, run with ``python3 dv/run_tests.py --list <list>``.
+The measurements in dv/model/hdr_targets.py take the output frames and row
+times that the testbench writes, and compare them with the scene or the
+floating-point model. Bit-exactness against the bit-exact model is checked by
+the scoreboard of the same run.
 
-===================== ======================= ===================================================== ====================================
-Target                Case                    Conditions                                            Limit
-===================== ======================= ===================================================== ====================================
-throughput            hdr_throughput_target   3840 x 64 pairs back to back, no blanking,            no input ready drop after reset,
-                                              downstream always ready, one skew per run from 0 to   4 px/clk at the output
-                                              1 row, three seeds with LG after HG and three with
-                                              HG after LG
-linearity             hdr_linearity_target    static noiseless ramp over the merged range,          every output within R/2 + 1 DN of
-                                              R = 16, 4 and 5.3, LG made with the exact ratio and   the true value
-                                              R programmed to the nearest register value
-noise                 hdr_noise_target        flat patches at eight or more levels, sensor model    std ≤ 1.1 σ_HG below the knee and
-                                              below, NOISE programmed from it                       ≤ 1.1 R·σ_LG where HG clips; at most
-                                                                                                    1% of static pixels with wm < 512
-ghost                 hdr_ghost_target        textured background inside HG's range, a bar 8        ≥ 95% of the moving region within
-                                              pixels wide and 64 rows tall that clips HG,           4σ of the LG-time scene; below 80%
-                                              displaced 8 pixels across its width; moving region =  with motion weighting off
-                                              both positions dilated by 4 pixels
-accuracy              hdr_accuracy_target     against the floating-point model, static scenes, and  MAE ≤ 0.5 DN, maximum ≤ 2 DN
-                                              motion scenes with the bit-exact wm
-clock                 synthesis and layout    ASAP7 slow corner                                     333 MHz
-===================== ======================= ===================================================== ====================================
+===================== ============================ ================================================ =================================
+Target                Cases                        Conditions                                       Limit
+===================== ============================ ================================================ =================================
+throughput            hdr_throughput_target,       three 3840 x 64 pairs back to back, no           no input ready drop after reset;
+                      hdr_throughput_target_lg2,   blanking, downstream always ready, one skew      every output row in W/P clocks
+                      hdr_throughput_target_lg3,   per case drawn from 0 to W/P clocks, LG after    and no idle clock between the
+                      hdr_throughput_target_hg1,   HG in the first three and HG after LG in the     first and last output beat
+                      hdr_throughput_target_hg2,   others
+                      hdr_throughput_target_hg3
+linearity             hdr_linearity_target         static noiseless ramp from 0 to                  every output within R/2 + 1 DN of
+                                                   (4095 − 64)·R DN, R = 16, 4 and 5.3, LG made     the scene
+                                                   with the exact ratio, R programmed to the
+                                                   nearest register value
+noise                 hdr_noise_target             128 x 32 flat patches at 20, 100, 400, 1000,     std ≤ 1.1 σ_HG below the knee,
+                                                   1800 and 2600 electrons (HG below the knee)      ≤ 1.1 R·σ_LG where HG clips;
+                                                   and 4500, 7000, 10000 and 14000 (HG clipped)     wm < 512 on at most 1% of the
+                                                                                                    pixels
+motion                hdr_motion_target            texture of 200 to 2500 electrons, a bar of       ≥ 95% of the moving region
+                                                   12000 electrons, 8 pixels wide and 64 rows       within 4σ of the LG-time scene
+                                                   tall, 8 pixels further right in LG, the same     with motion weighting on, below
+                                                   captures with motion weighting on and off        80% with it off
+accuracy              hdr_accuracy_target          three static scenes (two textures and a ramp)    MAE ≤ 0.5 DN, maximum ≤ 2 DN
+                                                   and two motion scenes (a texture moved 2 pixels
+                                                   and the bar of hdr_motion_target)
+line delay            hdr_line_delay,              three 256 x 24 pairs back to back, LG 7 clocks   3·W/P + 38 clocks for r ≤ H − 4,
+                      hdr_line_delay_ppc2          after HG, downstream always ready, P = 4 and 2   output row r after input row
+                                                                                                    min(r + 3, H − 1)
+clock                 synthesis and layout         ASAP7 slow corner                                333 MHz
+===================== ============================ ================================================ =================================
 
-The sensor model of the noise, ghost and accuracy cases: HG has 1 DN per
-electron and LG 1/R DN per electron with R = 4, shot noise is Poisson in
-electrons, each stream adds Gaussian read noise of 2 DN in its own units,
-and both black levels are 64 DN. σ in the ghost target is the LG-scaled noise
-at the pixel, R·sqrt(L/R² + 4) for a signal of L electrons. NOISE[k] is
+The sensor model of the noise, motion, accuracy and throughput cases has HG
+at 1 DN per electron and LG at 1/R DN per electron with R = 4. Each stream
+draws its own Poisson shot noise in electrons and adds Gaussian read noise of
+2 DN in its own units, and both black levels are 64 DN. The linearity case
+uses the same gains and black levels with no noise. σ_HG is sqrt(L + 4) and
+R·σ_LG is R·sqrt(L/R² + 4) for a signal of L electrons. NOISE[k] is
 programmed as twice the deviation of SH − SL, round(12·sqrt(σ_h² + σ_l²))
 limited to 4095, at the mean level 260.1k DN, where σ_h and σ_l are the
 per-pixel deviations of hc and lc at that level and both are zero above
-CLIP.
+CLIP. Every target case programs SAT at one up to HG level 3072 and zero from
+3840, and MOTION at one up to q = 3 and zero from q = 4.
+
+The measurements work as follows:
+
+- Noise. The deviation is taken over the whole output frame of each level.
+  The share of wm below 512 is taken from the bit-exact model's wm, and the
+  case reads STAT_LOW_WM after every pair, so the block's own count is held
+  to it.
+- Motion. The moving region is both bar positions dilated by 4 pixels in
+  each direction (24 x 72 pixels), and σ is R·σ_LG at the LG-time scene.
+- Accuracy. The floating-point model computes its own wm on the static pairs
+  and takes the bit-exact wm on the motion pairs.
+- Line delay. Delays are taken from the rising edge of the last beat of input
+  row r of the later stream to that of the first beat of output row r, on
+  every pair.
+
+Results on the simulator, with every case bit exact against the model:
+
+==================== ============================== ================================================ ==================
+Target               Case                           Figure                                           Limit
+==================== ============================== ================================================ ==================
+throughput           hdr_throughput_target, _lg2,   0 ready drops on either input, 737,280 pixels    0, 0 idle clocks
+                     _lg3, _hg1, _hg2, _hg3         in 184,320 clocks (4.000 px/clk), 0 idle
+                                                    clocks; skews of 431, 818 and 528 clocks (LG
+                                                    late) and 854, 856 and 800 (HG late)
+linearity            hdr_linearity_target           max 8.000 DN at R = 16, 2.000 DN at R = 4,       9, 3, 3.65 DN
+                                                    3.129 DN at R = 5.3
+noise                hdr_noise_target               0.969 to 1.025 σ_HG below the knee, 0.986 to     1.1; 1%
+                                                    1.010 R·σ_LG where HG clips; wm < 512 on 44 of
+                                                    40,960 pixels (0.107%)
+motion               hdr_motion_target              100.00% on, 70.37% off, of 1728 pixels           ≥ 95%, < 80%
+accuracy             hdr_accuracy_target            MAE 0.008 DN, max 0.722 DN over 45,056 pixels    0.5, 2 DN
+line delay           hdr_line_delay                 232 clocks on all 63 rows, ≥ 40 past row r + 3   230 (miss)
+line delay, P = 2    hdr_line_delay_ppc2            424 clocks on all 63 rows, ≥ 40 past row r + 3   422 (miss)
+==================== ============================== ================================================ ==================
+
+The line delay misses by 2 clocks at both values of P and stays in the list
+as a known failure. The extra clocks come with the frame start. A pair whose
+start beat finds its input buffer empty measures 3·W/P + 38 exactly, which we
+saw with 20 idle clocks after the first beat of the first pair. Every pair that
+follows another with no blanking, and a first pair sent with no gap after its
+start beat, measures 3·W/P + 40, and the delay then stays there for the rest
+of the gap-free stream. Either the specified figure or the start handling
+must change.
 
 Unit testbenches
 ----------------

@@ -1,0 +1,6 @@
+from hdr_scenario import HG
+from scenario import load_case
+
+
+def build(s):
+    load_case("hdr_throughput_target").build(s, seed=3, late=HG)
