@@ -11,7 +11,14 @@ table=dv/mutants/mutants.tsv
 work=build/mutants
 mkdir -p "$work"
 
-python3 dv/mutants/mutant_ops.py $files > "$work/candidates.tsv"
+python3 dv/mutants/mutant_ops.py $files > "$work/lines.tsv"
+# Lines already in the table are not drawn again
+if [ -f "$table" ]; then
+  awk -F'\t' 'NR == FNR { if ($1 ~ /^M[0-9]/) drawn[$3 FS $4] = 1; next } !(($2 FS $3) in drawn)' \
+    "$table" "$work/lines.tsv" > "$work/candidates.tsv"
+else
+  cp "$work/lines.tsv" "$work/candidates.tsv"
+fi
 seed_file="$work/seed.$seed_name"
 head -c 65536 < <(yes "$seed_name") > "$seed_file"
 

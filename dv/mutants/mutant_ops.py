@@ -48,9 +48,19 @@ UNIT_TESTS = {
     "stn_dm_regs": "dm_illegal_geometry_twice",
 }
 
+# Common cells drawn under the demosaic unit whose test exercises them
+CELL_UNITS = {
+    "stn_ring": "stn_dm_ring",
+    "stn_ring_store": "stn_dm_ring",
+    "stn_ring_sched": "stn_dm_ring",
+    "stn_credit_fifo": "stn_dm_out",
+}
+
 
 def unit_of(path):
     stem = Path(path).stem
+    if stem in CELL_UNITS:
+        return CELL_UNITS[stem]
     for unit in sorted(UNIT_TESTS, key=len, reverse=True):
         if stem == unit or stem.startswith(unit + "_"):
             return unit
