@@ -214,6 +214,8 @@ Pipeline latency
 ============================== =========== =========== ==================================================
 Step                           P = 4       P = 2       From, to
 ============================== =========== =========== ==================================================
+frame start wait               0, 2 or 4   0, 2 or 4   beats queued behind a start beat that waits for
+                                                       its pairing answer (see Line delay)
 ingress                        2           2           acceptance at the port to the ring write
 row ready                      3           3           a row's last write to the first read that uses it
 ring read                      2           2           ``ring_issue`` to ``ring_valid``
@@ -274,19 +276,34 @@ shift, clamp and output register                         1       1
 total                                                    9       9
 ======================================================== ======= =======
 
-Every step has a fixed latency except the motion unit's wait for the beat to
-the right, which depends on the credits.
+Every step has a fixed latency except the frame start wait, which depends on
+the pairing, and the motion unit's wait for the beat to the right, which
+depends on the credits.
 
 Line delay
 ~~~~~~~~~~
 
 In unstalled flow (no blanking, downstream always ready) the first beat of
-output row r, for r ≤ H − 4, is accepted exactly 3·W/P + 38 clocks after the
-last beat of input row r of the later stream, which is 4·W/P + 37 clocks
-after its first beat, at P = 4 and at P = 2. The 3 rows are input rows r + 1
-to r + 3, which the window needs, and the 38 clocks are the steps of the
-table above. Blanking, skew and backpressure add to the delay, and output
-row r never starts before input row min(r + 3, H − 1) of both streams is in.
+output row r, for r ≤ H − 4, is accepted exactly 3·W/P + 38 + q clocks after
+the last beat of input row r of the later stream, which is 4·W/P + 37 + q
+clocks after its first beat, at P = 4 and at P = 2. The 3 rows are input rows
+r + 1 to r + 3, which the window needs, the 38 clocks are the fixed steps of
+the table above, and q is the stream's frame start wait. The later stream is
+the one for which this sum is larger.
+
+The frame start wait comes from the pairing. A start beat waits at the head
+of its input buffer until its request is answered, and the beats that arrive
+meanwhile queue behind it. A joining partner is answered in the cycle after
+its request and its start beat leaves the buffer one cycle later, so q = 2.
+An opening stream with a context free is granted three cycles after its
+request, so q = 4. Each idle clock of the source afterwards drains one beat
+of the queue, so a stream with no gap keeps q for all of its later beats. A
+later frame start adds only the part of its own wait that exceeds the queue,
+because its request rises as soon as its start beat is accepted. A source
+that leaves at least q idle clocks after the start beat has q = 0.
+
+Blanking, skew and backpressure add to the delay, and output row r never
+starts before input row min(r + 3, H − 1) of both streams is in.
 
 Output and credits
 ------------------

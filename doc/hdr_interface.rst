@@ -100,13 +100,18 @@ catches up, and nothing is lost.
 The first beat of output row r is sent only after the last beat of input row
 min(r + 3, H − 1) of the pair has been accepted on both inputs. In unstalled
 flow (no blanking inside the rows concerned, downstream always ready) the
-first beat of output row r is accepted exactly 3·W/P + 38 clocks after the
-last beat of input row r of the later stream, that is 4·W/P + 37 clocks after
-its first beat, at P = 4 and at P = 2. A pair's last rows need no further
-input, so back-to-back pairs with no blanking keep full rate when H ≥ 8 and
-W/P ≥ 21. Smaller legal frames are processed correctly at a lower rate.
-``m_axis_tready`` may be low at any time, and the inputs are then held once
-the row buffers are full.
+first beat of output row r is accepted exactly 3·W/P + 38 + q clocks after the
+last beat of input row r of the later stream, that is 4·W/P + 37 + q clocks
+after its first beat, at P = 4 and at P = 2. q is the time the stream's beats
+stay queued behind a frame start. A start beat waits in the input buffer for
+its pairing answer, 2 clocks when its stream joins a pair and 4 when it opens
+one with a context free, and on a stream without gaps the beats behind it keep
+that wait. A source that leaves at least q idle clocks after the start beat
+has q = 0. The later stream is the one with the later sum. A pair's last rows
+need no further input, so back-to-back pairs with no blanking keep full rate
+when H ≥ 8 and W/P ≥ 21. Smaller legal frames are processed correctly at a
+lower rate. ``m_axis_tready`` may be low at any time, and the inputs are then
+held once the row buffers are full.
 
 Registers
 ---------

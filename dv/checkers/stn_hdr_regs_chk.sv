@@ -281,10 +281,15 @@ module stn_hdr_regs_chk #(
             ) |-> (open_q[g] == 2'd0))
             else $error("stream %0d: owed frame end while a frame of it was open", g);
 
+            // The count of the previous clock is kept in a register of its own instead of
+            // $past, which not every simulator takes on an element of an unpacked array.
+            reg [PW_W:0] silence_past_q;
+
+            always @(posedge clk) silence_past_q <= silence_q[g];
+
             a_silent_end :
-            assert property (@(posedge clk) disable iff (!rst_n) frame_end[g] && (open_q[g] != 2'd0) |-> ($past(
-                silence_q[g]
-            ) + 1'b1 >= {1'b0, pair_window_q}))
+            assert property (@(posedge clk) disable iff (!rst_n) frame_end[g] && (open_q[g] != 2'd0) |->
+                (silence_past_q + 1'b1 >= {1'b0, pair_window_q}))
             else $error("stream %0d: open frame ended before PAIR_WINDOW silent clocks", g);
 
             a_row_after_grant :
@@ -366,8 +371,13 @@ module stn_hdr_regs_chk #(
         end
     endgenerate
 
+    // Flops held in reset from time zero see no falling edge and clear only at the first clock
+    // edge, so the check starts after that edge.
+    bit clocked = 0;
+    always @(posedge clk) clocked <= 1'b1;
+
     a_irq_masked_reset :
-    assert property (@(posedge clk) !rst_n |-> !irq_frame_done && !irq_error)
+    assert property (@(posedge clk) clocked && !rst_n |-> !irq_frame_done && !irq_error)
     else $error("interrupt high in reset");
 
     a_pready_reset :

@@ -155,6 +155,9 @@ module stn_hdr_pair (
     assign pair_grant = grant_fire;
     assign pair_grant_ctx = next_ctx_q;
     assign pair_expire = {2{expire_fire && !drop_q}} & ~members_q;
+
+    // A stream absent from a dropped pair owes no frame but is still reported.
+    wire [1:0] pair_missed = {2{expire_fire}} & ~members_q;
     assign pair_expire_ctx = pair_ctx_q;
     assign pair_waiting = active && (members_q != 2'b11);
     assign pair_ctx_open = ctx_open_q;
@@ -251,6 +254,7 @@ module stn_hdr_pair (
         .ans_reason       (ans_reason),
         .expire           (pair_expire[HG]),
         .expire_ctx       (pair_ctx_q),
+        .missed           (pair_missed[HG]),
         .newest_ctx       (newest_ctx_q),
         .rows_clear       (grant_fire),
         .regs_sof_ack     (regs_hg_sof_ack),
@@ -282,6 +286,7 @@ module stn_hdr_pair (
         .ans_reason       (ans_reason),
         .expire           (pair_expire[LG]),
         .expire_ctx       (pair_ctx_q),
+        .missed           (pair_missed[LG]),
         .newest_ctx       (newest_ctx_q),
         .rows_clear       (grant_fire),
         .regs_sof_ack     (regs_lg_sof_ack),

@@ -10,6 +10,7 @@ module stn_hdr_pair_stream (
     ans_reason,
     expire,
     expire_ctx,
+    missed,
     newest_ctx,
     rows_clear,
     regs_sof_ack,
@@ -52,6 +53,7 @@ module stn_hdr_pair_stream (
     input wire [REASON_W-1:0] ans_reason;
     input wire expire;  // absent from a legal pair, owes a padded frame
     input wire expire_ctx;
+    input wire missed;  // absent from a pair, a dropped one included
     input wire newest_ctx;
     input wire rows_clear;
     output reg regs_sof_ack;
@@ -206,7 +208,7 @@ module stn_hdr_pair_stream (
     end
 
     // EVENTS
-    assign stream_err[EV_MISSED] = expire || (ack_fire && pend_skip);
+    assign stream_err[EV_MISSED] = missed || (ack_fire && pend_skip);
     assign stream_err[EV_SILENT] = silent_fire;
     assign stream_err[EV_CONFIG] = ing_cfg_err && reason_q[0];
     assign stream_err[EV_RATIO] = ing_cfg_err && reason_q[1];
