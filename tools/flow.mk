@@ -24,6 +24,12 @@ elab:
 	  gatesyn lint --top stn_dm_top --rules chip --no-latches --check-all --empty-blackboxes \
 	    -I rtl/include -f $(DM_RTL_LIST) tools/macro_ports.v $$params; \
 	done
+	@set -e; for b in $(HDR_BUILDS); do \
+	  params=""; for p in $$(make -s --no-print-directory print-params B=$$b); do params="$$params -G $$p"; done; \
+	  echo "elab: $$b"; \
+	  gatesyn lint --top stn_hdr_top --rules chip --no-latches --check-all --empty-blackboxes \
+	    -I rtl/include -f $(HDR_RTL_LIST) tools/macro_ports.v $$params; \
+	done
 
 # synth: the default build at the slow corner, 333 MHz
 synth:
@@ -39,6 +45,14 @@ synth-dm:
 	  STN_LIBS="$(ASAP7_SLOW) $(ASAP7_MACROS)" \
 	  gatesyn tools/synth.tcl > $(BUILD)/syn-dm/synth.log 2>&1 || (tail -40 $(BUILD)/syn-dm/synth.log; exit 1)
 	@$(PYTHON) tools/syn_report.py $(BUILD)/syn-dm
+
+# synth-hdr: the HDR merge block's default build at the slow corner, 333 MHz
+synth-hdr:
+	@mkdir -p $(BUILD)/syn-hdr
+	STN_ROOT=$(ROOT) STN_OUT=$(BUILD)/syn-hdr STN_TOP=stn_hdr_top STN_THREADS=$$(nproc) \
+	  STN_LIBS="$(ASAP7_SLOW) $(ASAP7_MACROS)" \
+	  gatesyn tools/synth.tcl > $(BUILD)/syn-hdr/synth.log 2>&1 || (tail -40 $(BUILD)/syn-hdr/synth.log; exit 1)
+	@$(PYTHON) tools/syn_report.py $(BUILD)/syn-hdr
 
 # LAYOUT
 # PNR_LAYOUT picks a layout and its parameter overrides. The sign-off layout is units, the default
@@ -191,4 +205,4 @@ xstart: gls-list
 	@grep -q "^X start: [1-9][0-9]* cycles checked" $(GLS_DIR)/xstart/smoke_small/sim.log \
 	  || (echo "xstart: the check of unknown outputs did not run"; exit 1)
 
-.PHONY: lec syn-build syn-units lec-units gls-list gls xstart synth-dm
+.PHONY: lec syn-build syn-units lec-units gls-list gls xstart synth-dm synth-hdr
