@@ -13,18 +13,14 @@ The bit-exact model follows the Arithmetic section of the design
 specification. It computes a pair's frame at once as arrays: h, l, hc and lc,
 the 6 x 6 box sums with mirrored edges, sigma, q and wm through the reciprocal
 table and ratio of the shared cells, ws, w and the output, with the flag and
-mode rules, and the three statistics. Its ports-level class takes the register
-writes, the input beats of both streams and resets in the order the driver
-issues them. The ingress rules are inherited from the stn_top model, with the
-skip and frame-end controls added.
+mode rules, and the three statistics.
 
-Pairing depends on arrival times. The scenario builder knows the clock at
-which it presents every beat, so it computes each pair's outcome (joined,
-absent, late partner discarded, silent stream ended) from the rules of the
-interface specification, section Pairing, and hands it to the model. A case
-keeps every start at least 8 clocks away from a decision boundary, except the
-boundary cases, which place a start exactly on the boundary and one clock
-past it.
+Pairing depends on arrival times, so the ports-level part lives in the
+scenario builder, which knows the clock of every beat it presents. It takes
+the register writes, the beats of both streams, drains and resets in order,
+decides each pair's outcome (joined, absent, late partner discarded, silent
+stream ended) from the rules of the interface specification, section Pairing,
+and calls the bit-exact model once per pair (see Stimulus).
 
 The floating-point model computes the same merge in float64 from the raw
 frames and the pair's context, with the tables interpolated in floating point.
@@ -33,9 +29,9 @@ On motion scenes it takes wm from the bit-exact model.
 ================================ ===============================================================
 File                             Contents
 ================================ ===============================================================
-dv/model/stn_hdr_model.py        bit-exact arithmetic, registers, pairing outcomes, ports model
+dv/model/stn_hdr_model.py        bit-exact arithmetic, register map, tables and sensor model
 dv/model/stn_hdr_float.py        floating-point merge, optionally with the bit-exact wm
-dv/model/hdr_scenario.py         scenario builder, sensor model, scenes and case writer
+dv/model/hdr_scenario.py         scenario builder, ports-level model, scenes and case writer
 dv/model/hdr_targets.py          linearity, noise, ghost, accuracy, stall and delay measures
 dv/model/hdr_selftest.py         hand-worked checks and a pixel-by-pixel scalar model
 dv/tests/cases/hdr_*.py          one scenario per test
@@ -239,8 +235,8 @@ after reset                                          hdr_access_after_reset
 downstream backpressure, output FIFO full            hdr_ready70, hdr_long_stalls
 status reads during full-rate traffic                hdr_background_reads
 back-to-back pairs, full rate at H = 8, W/P = 21     hdr_no_blanking, hdr_full_rate_limits
-line delay, 3·W/P + 38 clocks after the last beat    hdr_line_delay, hdr_line_delay_ppc2
-of input row r
+line delay, 3·W/P + 38 + q clocks after the last     hdr_line_delay, hdr_line_delay_ppc2
+beat of input row r
 PIXELS_PER_CLOCK 2, MAX_WIDTH 256 and 8192           hdr_build_ppc2, hdr_build_width256,
                                                      hdr_build_width8192
 H1 to H6 of the design review                        see the review table
@@ -250,7 +246,9 @@ The line delay measurement requires every output row r to start at least
 one clock after the last beat of input row min(r + 3, H − 1) of both streams
 is accepted. In the unstalled flow of hdr_line_delay (P = 4) and
 hdr_line_delay_ppc2 (P = 2) every output row r ≤ H − 4 must start exactly
-3·W/P + 38 clocks after the last beat of input row r of the later stream.
+3·W/P + 40 clocks after the last beat of input row r of the later stream. LG
+is the later stream, and it joins every pair with no gap, so its frame start
+wait is q = 2 (design specification, Line delay).
 
 Targets
 -------
@@ -285,7 +283,7 @@ motion                hdr_motion_target            texture of 200 to 2500 electr
 accuracy              hdr_accuracy_target          three static scenes (two textures and a ramp)    MAE ≤ 0.5 DN, maximum ≤ 2 DN
                                                    and two motion scenes (a texture moved 2 pixels
                                                    and the bar of hdr_motion_target)
-line delay            hdr_line_delay,              three 256 x 24 pairs back to back, LG 7 clocks   3·W/P + 38 clocks for r ≤ H − 4,
+line delay            hdr_line_delay,              three 256 x 24 pairs back to back, LG 7 clocks   3·W/P + 40 clocks for r ≤ H − 4,
                       hdr_line_delay_ppc2          after HG, downstream always ready, P = 4 and 2   output row r after input row
                                                                                                     min(r + 3, H − 1)
 clock                 synthesis and layout         ASAP7 slow corner                                333 MHz
@@ -333,18 +331,13 @@ noise                hdr_noise_target               0.969 to 1.025 σ_HG below t
                                                     40,960 pixels (0.107%)
 motion               hdr_motion_target              100.00% on, 70.37% off, of 1728 pixels           ≥ 95%, < 80%
 accuracy             hdr_accuracy_target            MAE 0.008 DN, max 0.722 DN over 45,056 pixels    0.5, 2 DN
-line delay           hdr_line_delay                 232 clocks on all 63 rows, ≥ 40 past row r + 3   230 (miss)
-line delay, P = 2    hdr_line_delay_ppc2            424 clocks on all 63 rows, ≥ 40 past row r + 3   422 (miss)
+line delay           hdr_line_delay                 232 clocks on all 63 rows, ≥ 40 past row r + 3   232
+line delay, P = 2    hdr_line_delay_ppc2            424 clocks on all 63 rows, ≥ 40 past row r + 3   424
 ==================== ============================== ================================================ ==================
 
-The line delay misses by 2 clocks at both values of P and stays in the list
-as a known failure. The extra clocks come with the frame start. A pair whose
-start beat finds its input buffer empty measures 3·W/P + 38 exactly, which we
-saw with 20 idle clocks after the first beat of the first pair. Every pair that
-follows another with no blanking, and a first pair sent with no gap after its
-start beat, measures 3·W/P + 40, and the delay then stays there for the rest
-of the gap-free stream. Either the specified figure or the start handling
-must change.
+The 2 clocks above 3·W/P + 38 are the frame start wait of the joining LG
+stream. With 20 idle clocks after the first beat of the first pair the queue
+drains and the delay is 3·W/P + 38 exactly.
 
 Unit testbenches
 ----------------

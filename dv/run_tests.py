@@ -37,6 +37,15 @@ DM_RTL_LIST = "rtl/stn_dm_top.f"
 DM_TB_LIST = "dv/tb/tb_dm.f"
 DM_GENERATORS = ["dv/model/dm_gen_case.py", "dv/model/dm_scenario.py"]
 DM_TARGETS = "dv/model/dm_targets.py"
+
+# HDR merge cases are named hdr_*, with their own build, bench and case builder
+HDR_PREFIX = "hdr_"
+HDR_PARAMETERS = ["PIXELS_PER_CLOCK", "MAX_WIDTH"]
+HDR_DEFAULT_BUILD = {"PIXELS_PER_CLOCK": 4, "MAX_WIDTH": 4096}
+HDR_RTL_LIST = "rtl/stn_hdr_top.f"
+HDR_TB_LIST = "dv/tb/tb_hdr.f"
+HDR_GENERATOR = "dv/model/hdr_scenario.py"
+HDR_TARGETS = "dv/model/hdr_targets.py"
 SEED = 1
 RUN_TIMEOUT = 3600
 COMPILE_TIMEOUT = 3600
@@ -117,10 +126,18 @@ class Test:
         if self.block == "dm":
             self.top = "tb_dm_top"
             self.dut = "stn_dm_top"
+        if kind == "case" and is_hdr(name):
+            self.block = "hdr"
+            self.top = "tb_hdr_top"
+            self.dut = "stn_hdr_top"
 
 
 def is_demosaic(name):
     return os.path.basename(name).startswith(DM_PREFIX)
+
+
+def is_hdr(name):
+    return os.path.basename(name).startswith(HDR_PREFIX)
 
 
 def dm_generator():
@@ -188,6 +205,8 @@ def prepare(test):
     env = dict(os.environ, CASE_DIR=test.case_dir)
     if test.kind == "case" and test.block == "dm":
         commands = [[sys.executable, dm_generator(), test.scenario, "--out", test.case_dir]]
+    elif test.kind == "case" and test.block == "hdr":
+        commands = [[sys.executable, HDR_GENERATOR, test.scenario, "--out", test.case_dir]]
     elif test.kind == "case":
         commands = [[sys.executable, "dv/model/gen_case.py", test.scenario, "--out", test.case_dir]]
     else:
@@ -212,13 +231,20 @@ def prepare(test):
                 test.detail = "build parameters the demosaic does not have: %s" % ", ".join(unknown)
                 return test
             params = dict(DM_DEFAULT_BUILD)
+        elif test.block == "hdr":
+            unknown = sorted(set(build) - set(HDR_PARAMETERS))
+            if unknown:
+                test.status = "FAIL"
+                test.detail = "build parameters the HDR block does not have: %s" % ", ".join(unknown)
+                return test
+            params = dict(HDR_DEFAULT_BUILD)
         else:
             params = dict(DEFAULT_BUILD)
         params.update(build)
         test.params = params
         test.plusargs = dict(test.config.get("plusargs", {}))
         test.plusargs["case_dir"] = test.case_dir
-        test.files = dm_files() if test.block == "dm" else top_files()
+        test.files = {"dm": dm_files, "hdr": hdr_files}.get(test.block, top_files)()
     else:
         test.plusargs = {k: str(v).replace("$CASE_DIR", test.case_dir) for k, v in test.plusargs.items()}
     return test
@@ -232,6 +258,11 @@ def top_files():
 def dm_files():
     macros = sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "dv/macros/*.v")))
     return ["-f", DM_RTL_LIST] + macros + ["-f", DM_TB_LIST]
+
+
+def hdr_files():
+    macros = sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "dv/macros/*.v")))
+    return ["-f", HDR_RTL_LIST] + macros + ["-f", HDR_TB_LIST]
 
 
 def last_line(text):
@@ -414,7 +445,7 @@ def run_test(sim, recipe, test):
 
 
 def measure(test):
-    script = DM_TARGETS if test.block == "dm" else "dv/model/targets.py"
+    script = {"dm": DM_TARGETS, "hdr": HDR_TARGETS}.get(test.block, "dv/model/targets.py")
     command = [sys.executable, script, test.case_dir, "--measure"] + test.config["measure"]
     result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     with open(os.path.join(test.case_dir, "measure.log"), "w") as log:
@@ -437,6 +468,8 @@ def main():
     parser.add_argument("--tb", default=TB_LIST, help="file list of the top-level testbench")
     parser.add_argument("--dm-rtl", default=DM_RTL_LIST, help="file list of the demosaic")
     parser.add_argument("--dm-tb", default=DM_TB_LIST, help="file list of the demosaic testbench")
+    parser.add_argument("--hdr-rtl", default=HDR_RTL_LIST, help="file list of the HDR block")
+    parser.add_argument("--hdr-tb", default=HDR_TB_LIST, help="file list of the HDR testbench")
     parser.add_argument("--seed", type=int, default=SEED, help="simulator seed")
     parser.add_argument("--cases", default=CASES, help="folder of the case folders")
     args = parser.parse_args()
@@ -445,6 +478,8 @@ def main():
     globals()["TB_LIST"] = args.tb
     globals()["DM_RTL_LIST"] = args.dm_rtl
     globals()["DM_TB_LIST"] = args.dm_tb
+    globals()["HDR_RTL_LIST"] = args.hdr_rtl
+    globals()["HDR_TB_LIST"] = args.hdr_tb
     globals()["SEED"] = args.seed
 
     sim = args.sim or default_simulator()

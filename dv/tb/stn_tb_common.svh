@@ -687,6 +687,7 @@ task automatic run_stimulus(string path);
   string event_name;
   string access_kind;
   timed_t access;
+  bit known;
 
   fd = $fopen(path, "r");
   if (fd == 0) begin
@@ -813,7 +814,14 @@ task automatic run_stimulus(string path);
         end_of_test();
         return;
       end
-      default: fail($sformatf("stim.txt line %0d: unknown command %s", line_number, line));
+      // commands of a bench that defines STN_TB_EXTRA_COMMANDS
+      default: begin
+        known = 0;
+`ifdef STN_TB_EXTRA_COMMANDS
+        extra_command(command, line, line_number, known);
+`endif
+        if (!known) fail($sformatf("stim.txt line %0d: unknown command %s", line_number, line));
+      end
     endcase
   end
   fail("stim.txt ended without E");
