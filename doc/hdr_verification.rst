@@ -70,8 +70,8 @@ The builder never lets a register write or a status read race the sources:
 a control line after beats, or beats after a control line, get a sync point
 between them, and a write during a frame must be timed on an HG beat. Between
 sync points it places every beat on one clock axis from the ``B`` and ``I``
-lines, as if no input were held, and takes the pairing decisions of the
-interface specification on that axis:
+lines and takes the pairing decisions of the interface specification on that
+axis:
 
 - a request is raised 1 clock after a ``tuser`` beat is accepted and 2 after
   a missing start of frame, and an opening request is granted 3 clocks later
@@ -80,17 +80,19 @@ interface specification on that axis:
   grant, and is absent from the first clock after that,
 - a late partner is discarded while the other stream has fewer than H/2 rows
   in its ring (2 clocks after acceptance),
-- a silent stream is ended PAIR_WINDOW clocks after the other stream first
-  meets a full ring, which it places at the row ten rows past the oldest row
-  the read side still needs,
+- a silent stream is ended PAIR_WINDOW clocks after the other stream is held
+  for the rows it has not sent,
 - a timed write before the opening beat's presentation is in the snapshot,
   one completing in that cycle or the next is modelled both ways.
 
-A grant that waits for a context, and every time after downstream stalls,
-is known only within a range. The builder fails the case when a decision
-falls inside its range, so a case that passes depends on no timing the
-block is free to choose. A pair still waiting for its partner at a sync
-point is refused for the same reason.
+Some times are known only within a range: a grant that waits for a context,
+every time after downstream stalls, and the beats of a stream that runs more
+than two rows ahead of the other stream or of its padding, which its full
+ring may hold. The builder keeps the clock of the scripts and widens the
+range of a held stream by the longest hold it may have seen, up to the next
+drain. It fails the case when a decision falls inside a range, so a case
+that passes depends on no timing the block is free to choose. A pair still
+waiting for its partner at a sync point is refused for the same reason.
 
 Testbench
 ---------
@@ -213,6 +215,8 @@ late partner at PAIR_WINDOW + 3 and + 4 clocks       hdr_late_partner_inside,
 (both directions)                                    hdr_late_partner_outside
 late partner after H/2 rows opens the next pair      hdr_late_partner_second_half
 persistent skew beyond PAIR_WINDOW                   hdr_persistent_skew
+random skews across the window, lost frames and     hdr_random_pairs
+row errors in either stream, forty drained pairs
 stream stops in mid-frame, each stream               hdr_silent_hg, hdr_silent_lg
 both streams idle, no error                          hdr_both_idle
 PAIR_WINDOW written while a pair waits               hdr_pair_window_write

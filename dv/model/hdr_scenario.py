@@ -57,13 +57,12 @@ FST_MASK = C["HDR_FST_STREAM_MASK"]
 ING_LAT = C["HDR_ING_LAT"]
 LINE_LAT = C["HDR_LINE_LAT"]
 HALF = C["HDR_HALF"]
-RING_ROWS = C["HDR_RING_ROWS"]
 WEIGHT_ONE = 1 << C["HDR_WEIGHT_FRAC"]
 LEAD_ROWS = 2                   # rows a stream may run ahead of the other before it is held
 HOLD_SLACK = 24                 # how far a modelled hold may be off, clocks
 MIN_WIDTH = 16
 MIN_HEIGHT = 8
-SAT_KEYS = ("sat_lut", "noise_lut", "motion_lut")
+TABLE_KEYS = ("sat_lut", "noise_lut", "motion_lut")
 TABLE_BASE = {"sat_lut": REG["SAT_BASE"], "noise_lut": REG["NOISE_BASE"], "motion_lut": REG["MOTION_BASE"]}
 TABLE_SIZE = {"sat_lut": C["HDR_SAT_N"], "noise_lut": C["HDR_NOISE_N"], "motion_lut": C["HDR_MOTION_N"]}
 W1C_REGISTERS = (REG["IRQ_STATUS"], REG["ERR_STATUS"])
@@ -86,7 +85,7 @@ class HdrRegisters:
         self.values = {REG["CTRL"]: 0, REG["GEOMETRY"]: 0, REG["BLACK_HG"]: 0, REG["BLACK_LG"]: 0,
                        REG["RATIO"]: C["HDR_R_RESET"], REG["CLIP"]: C["HDR_CLIP_RESET"],
                        REG["PAIR_WINDOW"]: C["HDR_PAIR_WINDOW_RESET"], REG["IRQ_ENABLE"]: 0}
-        for key in SAT_KEYS:
+        for key in TABLE_KEYS:
             for k in range(TABLE_SIZE[key]):
                 self.values[TABLE_BASE[key] + 4 * k] = 0
         self.irq_status = 0
@@ -159,7 +158,7 @@ class HdrRegisters:
                   "motion_en": ctrl >> 2 & 1, "black_hg": self.values[REG["BLACK_HG"]],
                   "black_lg": self.values[REG["BLACK_LG"]], "ratio": self.values[REG["RATIO"]],
                   "clip": self.values[REG["CLIP"]]}
-        for key in SAT_KEYS:
+        for key in TABLE_KEYS:
             fields[key] = [self.values[TABLE_BASE[key] + 4 * k] for k in range(TABLE_SIZE[key])]
         for key, value in fields.items():
             if key not in cfg:
@@ -238,7 +237,7 @@ class Ingress:
         self.mode = "idle"              # idle, frame, discard (to tlast), drop (to tuser)
         self.frame = None
         self.pair = None
-        self.owes_pad = False           # absent from a pair while its own frame is open
+        self.owes_pad = False           # padded frame of a pair it missed, after its open frame
 
 
 INFINITE = 10 ** 12
@@ -249,7 +248,8 @@ class HdrPortModel:
     """Takes the phases of a scenario in order and decides, from the nominal arrival time of
     every beat, which frames pair, which stream is absent, which late partner is dropped and
     which rows are padded. Every decision must hold for any timing the block may take: an
-    unknown grant or a stalled output widens the range, and a decision inside it fails."""
+    unknown grant, a stalled output or a hold by a full ring widens the range of a time, and a
+    decision inside a range fails."""
 
     def __init__(self, build, margin=0, stalls=False):
         self.build = dict(build)

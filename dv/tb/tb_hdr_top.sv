@@ -104,7 +104,6 @@ module tb_hdr_top #(
   bit     lg_started = 0;
   int     stall_cycles[2] = '{0, 0};
 
-
   // NO MEMORY PORT
   task automatic inject_error(input string channel, input longint unsigned address, input int count,
                               input int line_number, input string line);
@@ -148,7 +147,10 @@ module tb_hdr_top #(
         if ((sticky_err & ~value) != 0) problem = "ERR_STATUS bit fell without a W1C write";
         sticky_err |= value & ERR_BITS;
       end
-      REG_STATUS: if ((value & ~STATUS_BITS) != 0) problem = "STATUS bit outside the status bits set";
+      REG_STATUS: begin
+        if (value[1:0] == 2'd3) problem = "three open pairs";
+        if ((value & ~STATUS_BITS) != 0) problem = "STATUS bit outside the status bits set";
+      end
       REG_FRAME_COUNT: begin
         if (value < last_frame_count) problem = "FRAME_COUNT fell";
         last_frame_count = value;
