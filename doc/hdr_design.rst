@@ -276,6 +276,14 @@ shift, clamp and output register                         1       1
 total                                                    9       9
 ======================================================== ======= =======
 
+The context copies hold the same value in every lane, and synthesis joins
+equal registers unless told otherwise. We therefore mark them with the keep
+attribute, and give every partial product of g · R (48 in the motion unit at
+P = 4, two in each merge lane) its own registered copy of its half of R, and
+each of the two blend partial products its own copy of w. A joined flop per
+bit would drive all the products through about 1 ns of buffers. The blend is
+split at bit 10 of 16h − l, so both products have short carry chains.
+
 Every step has a fixed latency except the frame start wait, which depends on
 the pairing, and the motion unit's wait for the beat to the right, which
 depends on the credits.

@@ -102,7 +102,8 @@ module stn_hdr_merge #(
 
     // LANES
     // The input register gives each lane its own copy of the context bit and the
-    // row flags.
+    // row flags. The context copies are equal, so keep stops synthesis from
+    // joining them.
     genvar px;
 
     generate
@@ -110,6 +111,7 @@ module stn_hdr_merge #(
             reg [PIX_W-1:0] hg_m1;
             reg [PIX_W-1:0] lg_m1;
             reg [HDR_WEIGHT_W-1:0] wm_m1;
+            (* keep *)
             reg ctx_m1;
             reg hg_flag_m1;
             reg lg_flag_m1;

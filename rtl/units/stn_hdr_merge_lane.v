@@ -25,9 +25,9 @@ module stn_hdr_merge_lane #(
     localparam HIGH_W = PIX_W + HDR_R_W - RATIO_SPLIT;
     localparam PROD_W = HDR_LR_PROD_W;
     localparam WPROD_W = 2 * HDR_WEIGHT_W;
-    localparam BLEND_SPLIT = 6;  // w * (16h - l) as w[10:6] and w[5:0]
-    localparam BLEND_LOW_W = HDR_DIFF_W + BLEND_SPLIT + 1;
-    localparam BLEND_HIGH_W = HDR_DIFF_W + HDR_WEIGHT_W - BLEND_SPLIT + 1;
+    localparam BLEND_SPLIT = 10;  // w * (16h - l) as w * d[20:10] and w * d[9:0]
+    localparam BLEND_LOW_W = BLEND_SPLIT + HDR_WEIGHT_W;
+    localparam BLEND_HIGH_W = HDR_DIFF_W - BLEND_SPLIT + HDR_WEIGHT_W + 1;
     localparam SUM_W = HDR_BLEND_W + 1;
     localparam OUT_SHIFT = HDR_BLEND_FRAC;
 
@@ -63,7 +63,6 @@ module stn_hdr_merge_lane #(
         cfg_ctx0[HDR_CFG_SAT_LSB+:HDR_SAT_N*HDR_SAT_WW];
 
     // FLAGS, MODE AND WEIGHT DELAY
-    reg [HDR_R_W-1:0] ratio_m2;
     reg [HDR_MODE_W-1:0] mode_q[2:5];
     reg [HDR_WEIGHT_W-1:0] wm_m2;
     reg [HDR_WEIGHT_W-1:0] wm_m3;
@@ -74,7 +73,6 @@ module stn_hdr_merge_lane #(
     integer stage;
 
     always @(posedge clk) begin
-        ratio_m2  <= ratio;
         mode_q[2] <= mode;
         for (stage = 3; stage <= 5; stage = stage + 1) begin
             mode_q[stage] <= mode_q[stage-1];
@@ -113,6 +111,19 @@ module stn_hdr_merge_lane #(
     );
 
     // GAIN PRODUCT AND WEIGHT PRODUCT
+    // Each partial product reads its own registered half of R. The lanes hold
+    // equal copies, so keep stops synthesis from joining them into one flop per
+    // bit that drives the products of every lane.
+    (* keep *)
+    reg [RATIO_SPLIT-1:0] ratio_low_m2;
+    (* keep *)
+    reg [HDR_R_W-RATIO_SPLIT-1:0] ratio_high_m2;
+
+    always @(posedge clk) begin
+        ratio_low_m2  <= ratio[RATIO_SPLIT-1:0];
+        ratio_high_m2 <= ratio[HDR_R_W-1:RATIO_SPLIT];
+    end
+
     reg [LOW_W-1:0] low_m3;
     reg [HIGH_W-1:0] high_m3;
     reg [PIX_W-1:0] h_m3;
@@ -130,8 +141,8 @@ module stn_hdr_merge_lane #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     always @(posedge clk) begin
-        low_m3 <= g_m2 * ratio_m2[RATIO_SPLIT-1:0];
-        high_m3 <= g_m2 * ratio_m2[HDR_R_W-1:RATIO_SPLIT];
+        low_m3 <= g_m2 * ratio_low_m2;
+        high_m3 <= g_m2 * ratio_high_m2;
         h_m3 <= h_m2;
         l_m4 <= l_sum[HDR_L_SHIFT+:HDR_L_W];
         wprod_m4 <= ws_m3 * wm_m3;
@@ -144,39 +155,55 @@ module stn_hdr_merge_lane #(
 
     // FLAG RULE AND MODE
     // HG only and LG only are the blend at w = 1024 and w = 0.
-    reg [HDR_WEIGHT_W-1:0] w_m6;
+    reg [HDR_WEIGHT_W-1:0] w_rule;
+
+    always @(*) begin
+        if (mode_q[5] == HDR_MODE_HG) begin
+            w_rule = HDR_WEIGHT_ONE;
+        end else if (mode_q[5] == HDR_MODE_LG) begin
+            w_rule = {HDR_WEIGHT_W{1'b0}};
+        end else if (lg_flag_q[5]) begin
+            w_rule = HDR_WEIGHT_ONE;
+        end else if (hg_flag_q[5]) begin
+            w_rule = {HDR_WEIGHT_W{1'b0}};
+        end else begin
+            w_rule = w0_m5;
+        end
+    end
+
+    // Each blend partial product reads its own copy of w, so a w bit drives one
+    // product only. keep stops synthesis from joining the copies.
+    (* keep *)
+    reg [HDR_WEIGHT_W-1:0] w_low_m6;
+    (* keep *)
+    reg [HDR_WEIGHT_W-1:0] w_high_m6;
     reg signed [HDR_DIFF_W-1:0] diff_m6;
     reg [HDR_L_W-1:0] l_m6;
     wire [HDR_DIFF_W-1:0] h_scaled_m5 = {{(HDR_DIFF_W - PIX_W - HDR_L_FRAC) {1'b0}}, h_m5, {HDR_L_FRAC{1'b0}}};
 
     always @(posedge clk) begin
-        if (mode_q[5] == HDR_MODE_HG) begin
-            w_m6 <= HDR_WEIGHT_ONE;
-        end else if (mode_q[5] == HDR_MODE_LG) begin
-            w_m6 <= {HDR_WEIGHT_W{1'b0}};
-        end else if (lg_flag_q[5]) begin
-            w_m6 <= HDR_WEIGHT_ONE;
-        end else if (hg_flag_q[5]) begin
-            w_m6 <= {HDR_WEIGHT_W{1'b0}};
-        end else begin
-            w_m6 <= w0_m5;
-        end
+        w_low_m6 <= w_rule;
+        w_high_m6 <= w_rule;
         diff_m6 <= $signed(h_scaled_m5 - {1'b0, l_m5});
         l_m6 <= l_m5;
     end
 
     // BLEND
-    reg signed [BLEND_LOW_W-1:0] blend_low_m7;
+    // The difference is split instead of w to keep both carry chains short. Its
+    // low ten bits form an unsigned product and the rest a signed one.
+    reg [BLEND_LOW_W-1:0] blend_low_m7;
     reg signed [BLEND_HIGH_W-1:0] blend_high_m7;
     reg [HDR_L_W-1:0] l_m7;
     reg signed [SUM_W-1:0] sum_m8;
+    wire [BLEND_SPLIT-1:0] diff_low_m6 = diff_m6[BLEND_SPLIT-1:0];
+    wire signed [HDR_DIFF_W-BLEND_SPLIT-1:0] diff_high_m6 = diff_m6[HDR_DIFF_W-1:BLEND_SPLIT];
     wire [SUM_W-1:0] blend_high_wide = {blend_high_m7, {BLEND_SPLIT{1'b0}}};
-    wire [SUM_W-1:0] blend_low_wide = {{(SUM_W - BLEND_LOW_W) {blend_low_m7[BLEND_LOW_W-1]}}, blend_low_m7};
+    wire [SUM_W-1:0] blend_low_wide = {{(SUM_W - BLEND_LOW_W) {1'b0}}, blend_low_m7};
     wire [SUM_W-1:0] l_scaled_m7 = {{(SUM_W - HDR_L_W - HDR_WEIGHT_FRAC) {1'b0}}, l_m7, {HDR_WEIGHT_FRAC{1'b0}}};
 
     always @(posedge clk) begin
-        blend_low_m7 <= diff_m6 * $signed({1'b0, w_m6[BLEND_SPLIT-1:0]});
-        blend_high_m7 <= diff_m6 * $signed({1'b0, w_m6[HDR_WEIGHT_W-1:BLEND_SPLIT]});
+        blend_low_m7 <= diff_low_m6 * w_low_m6;
+        blend_high_m7 <= diff_high_m6 * $signed({1'b0, w_high_m6});
         l_m7 <= l_m6;
         sum_m8 <= blend_high_wide + blend_low_wide + l_scaled_m7 + OUT_ROUND;
     end

@@ -86,13 +86,16 @@ module stn_hdr_motion_box #(
 
     // INPUT REGISTER
     // The context and row parity are copied per lane so that each lane's row
-    // select and context pick have their own driver.
+    // select and context pick have their own driver. The copies are equal, so
+    // keep stops synthesis from joining them.
     wire even_flagged = |(ring_hg_flags[HDR_BOX_ROWS:1] | ring_lg_flags[HDR_BOX_ROWS:1]);
     wire odd_flagged = |(ring_hg_flags[HDR_BOX_ROWS-1:0] | ring_lg_flags[HDR_BOX_ROWS-1:0]);
 
     reg [HDR_WIN_W-1:0] raw_hg_s1;
     reg [HDR_WIN_W-1:0] raw_lg_s1;
+    (* keep *)
     reg [HDR_PPC-1:0] ctx_lane_s1;
+    (* keep *)
     reg [HDR_PPC-1:0] odd_lane_s1;
     reg [S_COLUMN:S_IN] valid_q;
     reg [S_COLUMN:S_IN] sol_q;
@@ -168,16 +171,14 @@ module stn_hdr_motion_box #(
             wire [HDR_CLIP_W-1:0] clip = ctx_lane_s1[px] ? cfg_ctx1[HDR_CFG_CLIP_LSB+:HDR_CLIP_W] :
                 cfg_ctx0[HDR_CFG_CLIP_LSB+:HDR_CLIP_W];
 
-            reg [HDR_R_W-1:0] ratio_s2;
             reg [HDR_CLIP_W-1:0] clip_s2;
             reg [HDR_CLIP_W-1:0] clip_s3;
             reg [HDR_CLIP_W-1:0] clip_s4;
 
             always @(posedge clk) begin
-                ratio_s2 <= ratio;
-                clip_s2  <= clip;
-                clip_s3  <= clip_s2;
-                clip_s4  <= clip_s3;
+                clip_s2 <= clip;
+                clip_s3 <= clip_s2;
+                clip_s4 <= clip_s3;
             end
 
             reg [ HDR_BOX_ROWS*PIX_W-1:0] h_s2;
@@ -204,6 +205,20 @@ module stn_hdr_motion_box #(
                 end
 
                 // GAIN PRODUCT
+                // Each partial product reads its own registered half of R. The halves
+                // are equal in every row and lane, and one joined flop per bit would
+                // drive all products through about 1 ns of buffers, so keep stops
+                // synthesis from joining them.
+                (* keep *)
+                reg [RATIO_SPLIT-1:0] ratio_low_s2;
+                (* keep *)
+                reg [HDR_R_W-RATIO_SPLIT-1:0] ratio_high_s2;
+
+                always @(posedge clk) begin
+                    ratio_low_s2  <= ratio[RATIO_SPLIT-1:0];
+                    ratio_high_s2 <= ratio[HDR_R_W-1:RATIO_SPLIT];
+                end
+
                 wire [PIX_W-1:0] g_row_s2 = g_s2[row*PIX_W+:PIX_W];
                 wire [HIGH_W-1:0] high_s3_row = high_s3[row*HIGH_W+:HIGH_W];
                 // Only the rounded integer of l is kept.
@@ -213,8 +228,8 @@ module stn_hdr_motion_box #(
                 /* verilator lint_on UNUSEDSIGNAL */
 
                 always @(posedge clk) begin
-                    low_s3[row*LOW_W+:LOW_W] <= g_row_s2 * ratio_s2[RATIO_SPLIT-1:0];
-                    high_s3[row*HIGH_W+:HIGH_W] <= g_row_s2 * ratio_s2[HDR_R_W-1:RATIO_SPLIT];
+                    low_s3[row*LOW_W+:LOW_W] <= g_row_s2 * ratio_low_s2;
+                    high_s3[row*HIGH_W+:HIGH_W] <= g_row_s2 * ratio_high_s2;
                     h_s3[row*PIX_W+:PIX_W] <= h_s2[row*PIX_W+:PIX_W];
                     lc_s4[row*LC_W+:LC_W] <= lc_sum[PROD_W-1:HDR_LC_SHIFT];
                     h_s4[row*PIX_W+:PIX_W] <= h_s3[row*PIX_W+:PIX_W];
