@@ -253,8 +253,10 @@ all passing:
 ==================== ==================== ============================================= ==========
 Target               Case                 Figure                                        Limit
 ==================== ==================== ============================================= ==========
-CPSNR over bilinear  dm_cpsnr_target      edges +8.89 dB, steep edges +10.95 dB,        +3.0 dB
-                                          zone plate +16.38 dB, texture +7.76 dB        each
+CPSNR over bilinear  dm_cpsnr_target      edges +10.81 dB, steep edges +12.41 dB,       +3.0 dB
+                                          zone plate +16.31 dB, texture +7.76 dB        each
+saturated edges      dm_saturated_edges   edges +6.49 and +6.28 dB, steep edges +5.71   +3.0 dB
+                                          and +5.71 dB                                  each
 chroma noise         dm_chroma_target     std R−G 0.423 and B−G 0.450 of the filter     0.5
                                           off
 chroma edge          dm_chroma_target     R−G step 10–90 % width 1.72 px on,            +1.0 px
@@ -267,16 +269,14 @@ line delay           dm_line_delay        701 clocks on 32 rows, ≥ 190 past ro
 line delay, P = 2    dm_line_delay_ppc2   1342 clocks on 32 rows, ≥ 319 past row r + 7  1342, ≥ 1
 ==================== ==================== ============================================= ==========
 
-The CPSNR scenes use moderately saturated colors. Strongly saturated color
-edges are not in the case and miss the target. We measured them on the
-bit-exact model with the case's slanted-edge scenes, T = 16, the chroma
-filter off and the CPSNR and bilinear code of dm_targets.py, averaged over
-the four phases. With the chroma of the case's four colors scaled fourfold
-about each color's gray level, the gain is +1.44 dB on the edges and +2.38 dB
-on the steep edges (threefold gives +2.60 dB and +3.77 dB). Edges between
-saturated primaries (3800, 300, 300), (300, 3800, 300), (300, 300, 3800) and
-(3800, 3800, 300) fall below bilinear, at −3.99 dB and −3.10 dB. The chroma
-filter and T = 64 change these by less than 0.1 dB.
+The CPSNR scenes use moderately saturated colors. dm_saturated_edges adds
+slanted edges between the saturated primaries red, green, blue and yellow at
+3800 and 300 DN, T = 16 and the chroma filter off, two scenes in two phases
+each. Before the red-blue stage split disagreeing pairs (design
+specification, Red and blue) these edges fell below bilinear, at −3.99 and
+−3.96 dB on the edges and −3.11 and −3.14 dB on the steep edges. The split
+left the chroma target and the accuracy target unchanged. We did not rerun
+the scenes with the case colors' chroma scaled fourfold.
 
 Unit testbenches
 ----------------
@@ -306,11 +306,48 @@ the demosaic cases and fails when a cover property of the demosaic checkers
 was never hit. We did not run it for these notes, so no coverage figure is
 given.
 
-We ran the twelve demosaic mutants M31 to M42 with
-``dv/mutants/run_mutants.py``. M31 to M41 were killed by their named test
-(unit/dm_chroma, unit/dm_color, unit/dm_ring, dm_illegal_geometry_twice).
-M42 survived unit/dm_ring and is listed as equivalent, with a proof from
-reset on stn_dm_ring_sched (96 s) that we did not rerun.
+The demosaic has 30 rows in the mutant table, M31 to M60. M31 to M42 were
+drawn with the seed name demosaic. M43 to M60 were drawn once with the seed
+name demosaic-signoff over the common ring cells, the credit FIFO and the
+demosaic units, nine in control logic and nine in data. For the draw, rows in
+stn_ring, stn_ring_store and stn_ring_sched belong to the ring unit and are
+tested by unit/dm_ring, and rows in stn_credit_fifo belong to the output unit
+and are tested by unit/dm_chroma. A draw skips lines that already have a row.
+
+When the row ring moved into the common cells, the lines of M39 to M42 moved
+unchanged into rtl/common/stn_ring_sched.v. M39 (formerly in stn_dm_ring) now
+points at line 347, and M40 to M42 (formerly in stn_dm_ring_sched) at lines
+111, 155 and 228. No row was removed.
+
+We ran all 30 rows with ``dv/mutants/run_mutants.py`` on the committed tree.
+
+=================================== ========================= ====================
+Rows                                Test                      Result
+=================================== ========================= ====================
+M31, M43 to M46, M55, M58           unit/dm_chroma            killed
+M32 to M34, M56, M57, M59, M60      unit/dm_color             killed
+M35 to M38                          dm_illegal_geometry_twice killed
+M39 to M41, M47 to M49, M51, M53    unit/dm_ring              killed
+M42, M50, M52, M54                  unit/dm_ring              proved equivalent
+=================================== ========================= ====================
+
+The four survivors cannot change an output, so each has an equivalence proof
+from reset on stn_ring_sched (``dv/mutants/equiv/Mxx.sh``) instead of a test.
+
+- M42 and M52 change the reset value of plan_last and frame_ctx. Both are
+  read only at a row start, which needs plan_ok and frame_ok, and the clock
+  that sets plan_ok or frame_ok loads them. We reran the M42 proof on the
+  new cell, where it passed in 310 s. M52 passed in 11 s.
+- M50 changes the reset value of plan_flag, which is loaded on every clock
+  while a row can start two clocks after reset at the earliest (10 s).
+- M54 widens the constant that resets the word lane, and the assignment cuts
+  it back to the same value. The lanes exist only with more than one beat to
+  a word, so the proof runs on a wrapper with four (3 s).
+
+As a check of the proof setup, M51 and M53, which unit/dm_ring kills, were
+both reported not equivalent. No demosaic row is waived. The demosaic units
+are listed in ``dv/mutants/enabled_units.txt``, so ``make mutants`` runs these
+rows in CI.
 
 Not verified
 ------------

@@ -46,6 +46,12 @@ UNIT_TESTS = {
     "stn_dm_chroma": "unit/dm_chroma",
     "stn_dm_out": "unit/dm_chroma",
     "stn_dm_regs": "dm_illegal_geometry_twice",
+    "stn_hdr_pair": "hdr_late_partner_inside",
+    "stn_hdr_ring": "hdr_small_frames",
+    "stn_hdr_motion": "unit/hdr_dsp",
+    "stn_hdr_merge": "unit/hdr_dsp",
+    "stn_hdr_out": "hdr_long_stalls",
+    "stn_hdr_regs": "hdr_illegal_geometry",
 }
 
 # Common cells drawn under the demosaic unit whose test exercises them
