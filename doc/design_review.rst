@@ -123,17 +123,17 @@ changed. The demosaic design specification carries the fix.
 #    Failing case                                              Severity Fix                                                        Covered by
 ==== ========================================================= ======== ========================================================== ==========================================
 D1   With whole-row credit the output buffer must hold a row   high     Per-beat credits: the chroma ring reads a beat only with   dm_throughput_target, dm_ready70;
-     of 144-bit beats, which maps to a one-port macro that             a credit for a free output entry, and the output FIFO is   a_no_overflow in stn_dm_out_chk
-     cannot push and pop in one clock, and a FIFO exactly one          a few entries deeper than the filter's latency, in flops.
+     of 144-bit beats, which maps to a one-port macro that              a credit for a free output entry, and the output FIFO is   a_no_overflow in stn_dm_out_chk
+     cannot push and pop in one clock, and a FIFO exactly one           a few entries deeper than the filter's latency, in flops.
      row deep adds the filter latency as a bubble per row.
 D2   Nine chroma taps at 0 and ±2 reach only neighbours whose  medium   25 taps at 0, ±2 and ±4 with six symmetric spatial         dm_chroma_target
-     color-difference noise is correlated through shared               weights, an 11-row chroma ring and a line delay of 10
-     green, so the noise of R − G falls only to about half.            rows.
+     color-difference noise is correlated through shared                weights, an 11-row chroma ring and a line delay of 10
+     green, so the noise of R − G falls only to about half.             rows.
 D3   The diagonal gradients of red and blue use rounded G, so  medium   The floating-point model takes the green and diagonal      dm_accuracy_target
-     a floating-point model can pick one diagonal where the            decisions from the bit-exact model.
+     a floating-point model can pick one diagonal where the             decisions from the bit-exact model.
      fixed one averages four, moving B by tens of DN.
 D4   Back-to-back frames of H ≤ 8 need a third context, and    low      Full rate is stated for H ≥ 12 and W/P of at least the     dm_small_frames, dm_full_rate_limits;
-     rows of fewer beats than a stage's latency wait for the           longest stage latency; smaller frames run slower.          the limits in the README
+     rows of fewer beats than a stage's latency wait for the            longest stage latency; smaller frames run slower.          the limits in the README
      row above to leave the previous stage.
 ==== ========================================================= ======== ========================================================== ==========================================
 

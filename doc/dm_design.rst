@@ -98,7 +98,7 @@ the rounded green:
 The pair sum S of two same-color neighbours a and b is normally
 D8(a) + D8(b). Across an edge between strong colors the two differences
 disagree, and their mean fits neither side, so the pair is split when
-|D8(a) − D8(b)| > 4096 (512 DN). A split pair takes the side nearer the center
+\|D8(a) − D8(b)\| > 4096 (512 DN). A split pair takes the side nearer the center
 in green::
 
     S = 2 D8(a)          if split and |G(a) − G(y, x)| < |G(b) − G(y, x)|

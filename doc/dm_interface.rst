@@ -128,7 +128,7 @@ Offset      Register               S    Reset        Fields
 
 The phase names the colors of the top-left 2x2 quad of the frame, row by row.
 A chroma spatial weight class is the tap's distance from the center in steps
-of two pixels, (a, b) = (|dy|/2, |dx|/2) sorted so that a ≤ b: (0,0) is class
+of two pixels, (a, b) = (\|dy\|/2, \|dx\|/2) sorted so that a ≤ b: (0,0) is class
 0, (0,1) class 1, (1,1) class 2, (0,2) class 3, (1,2) class 4 and (2,2) class
 5. With the reset values the chroma filter is off and T is zero.
 

@@ -215,8 +215,7 @@ late partner at PAIR_WINDOW + 3 and + 4 clocks       hdr_late_partner_inside,
 (both directions)                                    hdr_late_partner_outside
 late partner after H/2 rows opens the next pair      hdr_late_partner_second_half
 persistent skew beyond PAIR_WINDOW                   hdr_persistent_skew
-random skews across the window, lost frames and     hdr_random_pairs
-row errors in either stream, forty drained pairs
+random skews, lost frames and row errors, 40 pairs   hdr_random_pairs
 stream stops in mid-frame, each stream               hdr_silent_hg, hdr_silent_lg
 both streams idle, no error                          hdr_both_idle
 PAIR_WINDOW written while a pair waits               hdr_pair_window_write
@@ -349,12 +348,13 @@ Unit testbenches
 ================ ============================================ ==================== ==========================
 Unit test        Stimulus                                     Expected values      Builds
 ================ ============================================ ==================== ==========================
-unit/hdr_ring    both streams with random gaps and skew,      own computation in   P 4 and 2, MAX_WIDTH 256
-                 absent and ended streams, credit pauses,     the bench            and 8192
-                 the smallest and widest frames
-unit/hdr_motion  windows at all edges, flags in every box     own formulas in a    P 4 and 2
-                 row, sigma at its minimum, q at the limit    vector generator
-unit/hdr_ingress the skip and frame-end controls in every     own computation in   P 4
-                 frame state, with and without a pending      the bench
-                 request
+unit/hdr_dsp     200 frames of both streams' windows through  hdr_dsp_vectors.py   P 4 and 2
+                 stn_hdr_motion and stn_hdr_merge, windows at (bit-exact model)
+                 every edge, flagged rows, every mode, random
+                 gaps within and between rows
 ================ ============================================ ==================== ==========================
+
+The ring pair, the output unit and the ingress's two pairing controls have no
+testbench of their own. They are tested through the top-level cases above
+(skews, absent and ended streams, credit pauses, the smallest and widest
+frames).
