@@ -172,3 +172,48 @@ H6   Rows of a stream could enter its ring before its pair has medium   A frame 
      a context, framed with live geometry that the pair's               context, as in the other blocks, and the joining stream    a_row_after_grant in stn_hdr_regs_chk
      later copy may change.                                             takes the pair's context.
 ==== ========================================================= ======== ========================================================== ==========================================
+
+Design review of the ring packing and common cells
+--------------------------------------------------
+
+The packed row RAM words, the common ring store and read schedule, and the
+credit FIFO cell were reviewed from the requirements and the two design
+specifications, without the RTL. We found no fault in the rings or the FIFO.
+Both findings are latency arithmetic in the specifications. The demosaic
+design specification now names the 4-clock start wait in its line delay, and
+the HDR merge design specification states its context condition with q.
+
+==== ========================================================= ======== ========================================================== ==========================================
+#    Failing case                                              Severity Fix or reason for none                                     Covered by
+==== ========================================================= ======== ========================================================== ==========================================
+C1   Demosaic frames back to back with no blanking. The        low      Give the delay as 10·W/P + 57 + q (58 + q at P = 2) and    dm_line_delay, dm_line_delay_ppc2,
+     ingress (2), three row-ready waits, two stages and the             list the ingress and the start wait q in the latency       dm_no_blanking
+     chroma filter add up to 10·W/P + 57, so 4 of the stated            table, as the HDR merge note does. Say that the request
+     61 clocks are the frame start wait, which the text does            rises when the start beat is accepted.
+     not name. Frame contexts has the request rise only when
+     the start beat reaches the head of the ingress, which
+     with 4 beats queued delays each later frame by 4 more.
+C2   HDR pairs back to back at H = 8, W/P = 21. Rates frees    low      State the condition as (H − 4)·W/P ≥ 33 + q. The limits    hdr_no_blanking, hdr_throughput_target
+     the context 4·W/P + 38 clocks after the last input beat,           still hold, so no rate changes.
+     but by the line delay it is 4·W/P + 38 + q, with q = 4
+     for an opener with no gap, so the margin is 47 clocks,
+     not 51.
+==== ========================================================= ======== ========================================================== ==========================================
+
+Checks that held: macro use of 75%, 84% and 66% in the raw, interp and chroma
+rings at P = 4 (75%, 84% and 88% at P = 2) and 75% in the HDR rings, with 62
+macros against 96; at most one access per macro per clock, because writes go
+only to the allocated row, reads only to complete rows and the release follows
+the last word's read; partial last words (1,023 beats at 5 per word) and rows
+shorter than a word; credit stalls between the beats of a word and across a
+row end; frames of different widths back to back; short rows padded by the
+ingress; reset in mid-row; the two-ring schedule with a two-row lead or a
+padded absent stream, which holds only the leading ring and cannot deadlock;
+the credit FIFO at full with a pop and an issue in one clock, which needs 32
+of 40 entries in the demosaic and 34 in the HDR merge; the 102 and 47 bit
+slices; the 960 and 324 flops of the read shift registers; the latency tables
+(30, 31, 21 and 9 clocks); and the demosaic context margin at H = 12, W/P =
+40, about 20 clocks (unit/dm_ring, dm_ready70, dm_long_stalls,
+dm_geometry_change, dm_short_line, dm_reset_mid_traffic, dm_full_rate_limits,
+hdr_skew_hg_lead_2rows, hdr_frame_lost_lg, hdr_long_stalls,
+formal/stn_ring.sby, formal/stn_credit_fifo.sby).

@@ -201,9 +201,11 @@ Line delay
 
 In unstalled flow (no blanking, downstream always ready, W/P ≥ 40) the first
 beat of output row r is accepted exactly 10·W/P + 61 clocks after the first
-beat of input row r at P = 4, and 10·W/P + 62 clocks at P = 2. The clocks
-beyond the 10 rows are spent in the ingress, the three rings and the three
-stages. The extra clock at P = 2 is the chroma filter's wait for a second
+beat of input row r at P = 4, and 10·W/P + 62 clocks at P = 2. Of the clocks
+beyond the 10 rows, 57 at P = 4 are spent in the ingress, the three rings and
+the three stages, and 4 are the wait of the frame's start beat at the head of
+the ingress for its context answer (Frame contexts), which the beats queued
+behind it keep in gap-free flow. The extra clock at P = 2 is the chroma filter's wait for a second
 beat to its right (Pipeline latency). Blanking and backpressure add to the
 delay, and output row r never starts before input row min(r + 7, H − 1) of
 its frame is in.

@@ -202,9 +202,11 @@ Back-to-back pairs with no blanking keep full rate when both of these hold:
 - H ≥ 8, the smallest legal height.
 - W/P ≥ 21 clocks, the latency of ``stn_hdr_motion``, the longest unit.
   The condition that binds is the context: a pair's context is free
-  4·W/P + 38 clocks after its last input beat, and the pair two behind it
-  asks for that context H·W/P + 5 clocks after the same beat, which needs
-  (H − 4)·W/P ≥ 33. H = 8 with W/P = 21 leaves a margin of 51 clocks.
+  4·W/P + 38 + q clocks after its last input beat, where q is the frame
+  start wait of the line delay (at most 4), and the pair two behind it asks
+  for that context H·W/P + 5 clocks after the same beat, which needs
+  (H − 4)·W/P ≥ 33 + q. H = 8 with W/P = 21 leaves a margin of at least 47
+  clocks.
 
 Pairs that miss either limit are processed bit-exact at a lower rate.
 
