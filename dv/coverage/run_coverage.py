@@ -17,15 +17,43 @@ OUT = os.path.join(ROOT, "build", "coverage")
 LIMIT = 90.0
 DECISIONS = ("if", "else", "elsif", "case")
 
-# The demosaic's own RTL is measured on its own, over the demosaic cases, which are the only
-# ones that build it. The shared cells stay with stn_top's figures.
-DM_FILES = re.compile(r"rtl/(stn_dm_top\.v|units/stn_dm_\w+\.v)$")
-DM_LIST = os.path.join("rtl", "stn_dm_top.f")
-DM_CHECKERS = "dv/checkers/stn_dm_"
+# Every block is measured over the files its own file list alone names. A file that two or
+# more lists name is measured once, in the common group, over every test that builds it, so
+# lines that only one block reaches (the ingress's pairing controls) count.
+BLOCKS = (("stn_top", "rtl/stn_top.f", None),
+          ("demosaic", "rtl/stn_dm_top.f", "dv/checkers/stn_dm_"),
+          ("hdr", "rtl/stn_hdr_top.f", "dv/checkers/stn_hdr_"))
+COMMON = "common"
+FALLBACK = ((re.compile(r"rtl/(stn_dm_top\.v|units/stn_dm_\w+\.v)$"), "demosaic"),
+            (re.compile(r"rtl/(stn_hdr_top\.v|units/stn_hdr_\w+\.v)$"), "hdr"))
 
 
-def group_of(name):
-    return "demosaic" if DM_FILES.search(name) else "stn_top"
+def read_file_list(path):
+    files = set()
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("//", 1)[0].strip()
+            if line and not line.startswith(("+", "-")):
+                files.add(os.path.normpath(line))
+    return files
+
+
+def file_lists(tree):
+    """The file list of every block in the tree, by block name"""
+    return {block: read_file_list(os.path.join(tree, path))
+            for block, path, _ in BLOCKS if os.path.isfile(os.path.join(tree, path))}
+
+
+def group_of(name, lists):
+    owners = [block for block, files in lists.items() if name in files]
+    if len(owners) == 1:
+        return owners[0]
+    if owners:
+        return COMMON
+    for pattern, block in FALLBACK:
+        if pattern.search(name):
+            return block
+    return COMMON
 
 
 # TEST RUNS
@@ -46,8 +74,9 @@ def run_tests(tree, args):
     with open(os.path.join(HERE, "verilator_cov.json")) as handle:
         recipe = json.load(handle)
     dat_dir = os.path.join(WORK, "dat")
-    shutil.rmtree(dat_dir, ignore_errors=True)
-    os.makedirs(dat_dir)
+    if not args.add:
+        shutil.rmtree(dat_dir, ignore_errors=True)
+    os.makedirs(dat_dir, exist_ok=True)
     results = {}
     plain_run = runner.run_test
     plain_report = runner.report
@@ -164,25 +193,50 @@ def summarize(points, lines, exclusions):
 
 
 # REPORT
-def write_summary(files, covers, exclusions, results, label):
-    rows = []
+def figures_of(files, names):
     totals = [0, 0, 0, 0]
-    groups = collections.defaultdict(lambda: [0, 0, 0, 0])
-    for name in sorted(files):
+    for name in names:
         line_map, branch_map = files[name]["lines"], files[name]["branches"]
         figures = [sum(line_map.values()), len(line_map), sum(branch_map.values()), len(branch_map)]
         totals = [a + b for a, b in zip(totals, figures)]
-        groups[group_of(name)] = [a + b for a, b in zip(groups[group_of(name)], figures)]
-        rows.append((name, figures))
+    return totals
+
+
+def group_order(lists):
+    return [block for block, _, _ in BLOCKS if block in lists] + [COMMON]
+
+
+def write_summary(files, covers, exclusions, results, label, lists):
+    members = collections.defaultdict(list)
+    for name in sorted(files):
+        members[group_of(name, lists)].append(name)
+    order = group_order(lists) + sorted(set(members) - set(group_order(lists)))
+    groups = {group: figures_of(files, members[group]) for group in order}
+    form = "%-34s %13s %7s %13s %7s"
+
+    def row(name, figures):
+        lh, lt, bh, bt = figures
+        return form % (name, "%d/%d" % (lh, lt), "%.1f%%" % percent(lh, lt),
+                       "%d/%d" % (bh, bt), "%.1f%%" % percent(bh, bt))
+
     out = ["Line and branch coverage of rtl/ (%s, %d test runs)" % (label, len(results)),
            "Branches are the outcomes of every if, case item and ?: operator.",
-           "Counts are summed over instances, builds and tests.", ""]
-    form = "%-34s %13s %7s %13s %7s"
+           "Counts are summed over instances, builds and tests.",
+           "A block's group holds the files that only its own file list names. The common group",
+           "holds the files that two or more lists name, each measured over every test that builds it.",
+           ""]
     out.append(form % ("file", "lines", "", "branches", ""))
-    group_rows = [("total " + group, groups[group]) for group in sorted(groups)]
-    for name, (lh, lt, bh, bt) in rows + group_rows + [("total", totals)]:
-        out.append(form % (name, "%d/%d" % (lh, lt), "%.1f%%" % percent(lh, lt),
-                           "%d/%d" % (bh, bt), "%.1f%%" % percent(bh, bt)))
+    for group in order:
+        out += ["", "[%s]" % group] + [row(name, figures_of(files, [name])) for name in members[group]]
+        out.append(row("total " + group, groups[group]))
+    out += ["", row("total", figures_of(files, sorted(files)))]
+
+    # Shared files counted once per list that names them, for comparison with earlier releases
+    out += ["", "Per file list, own and shared files (not judged)"]
+    for block, path, _ in BLOCKS:
+        if block in lists:
+            out.append(row(path, figures_of(files, sorted(lists[block] & set(files)))))
+
     out += ["", "Exclusions applied (file:lines, points and lines removed, stale when its text is gone)"]
     out += ["  %s:%d-%d  %s" % (name, first, last, count if count >= 0 else "stale")
             for name, first, last, count in exclusions] or ["  none"]
@@ -220,14 +274,18 @@ def main():
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests", "ci.txt"), help="test list")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="parallel runs")
     parser.add_argument("--commit", help="measure this commit instead of the working tree")
+    parser.add_argument("--add", action="store_true",
+                        help="keep the results of the last run and add this one's (same tree or commit)")
     parser.add_argument("--report-only", action="store_true", help="merge the .dat files of the last run")
     args = parser.parse_args()
 
     results_path = os.path.join(WORK, "results.json")
-    if args.report_only:
+    saved = {"results": {}, "label": None}
+    if (args.report_only or args.add) and os.path.isfile(results_path):
         with open(results_path) as handle:
             saved = json.load(handle)
-        results, label = saved["results"], saved["label"]
+    if args.report_only:
+        results, label = saved["results"], saved["label"] or "no run"
         tree = os.path.join(WORK, "src") if label.startswith("commit") else ROOT
         dat_files = sorted(glob.glob(os.path.join(WORK, "dat", "*.dat")))
     else:
@@ -235,8 +293,15 @@ def main():
         if args.commit:
             revision = subprocess.run(["git", "rev-parse", "--short", args.commit], cwd=ROOT,
                                       stdout=subprocess.PIPE, text=True, check=True).stdout.strip()
-            tree, label = export_tree(revision), "commit " + revision
+            label = "commit " + revision
+            if args.add and saved["label"] == label:
+                tree = os.path.join(WORK, "src")
+            else:
+                tree = export_tree(revision)
+        if args.add and saved["label"] not in (None, label):
+            raise SystemExit("--add measures %s, the last run measured %s" % (label, saved["label"]))
         results, dat_files = run_tests(tree, args)
+        results = dict(saved["results"], **results) if args.add else results
         with open(results_path, "w") as handle:
             json.dump({"results": results, "label": label}, handle)
 
@@ -251,23 +316,25 @@ def main():
         points, lines, covers = read_points(merged)
     else:
         points, lines, covers = {}, {}, {}
+    lists = file_lists(tree)
     exclusions = read_exclusions(os.path.join(HERE, "exclusions.txt"), tree)
     files = summarize(points, lines, exclusions)
-    groups = write_summary(files, covers, exclusions, results, label)
+    groups = write_summary(files, covers, exclusions, results, label, lists)
 
-    # The demosaic is measured whenever its RTL is in the tree, so a list without its cases fails
-    measured = ["stn_top"]
-    if os.path.isfile(os.path.join(tree, DM_LIST)):
-        measured.append("demosaic")
+    # Every block whose file list is in the tree is judged, so a list without its tests fails
     checks = list(results.values()) + [all(entry[3] >= 0 for entry in exclusions),
                                        bool(covers) and all(covers.values())]
-    if "demosaic" in measured:
-        checks.append(any(name.startswith(DM_CHECKERS) for name in covers))
-        if not checks[-1]:
-            print("no cover property of the demosaic checkers was counted")
-    for group in measured:
-        lh, lt, bh, bt = groups[group]
+    for block, _, prefix in BLOCKS:
+        if block in lists and prefix:
+            checks.append(any(name.startswith(prefix) for name in covers))
+            if not checks[-1]:
+                print("no cover property of the %s checkers (%s*) was counted" % (block, prefix))
+    for group in group_order(lists):
+        lh, lt, bh, bt = groups.get(group, [0, 0, 0, 0])
         checks += [lt > 0 and percent(lh, lt) >= LIMIT, bt > 0 and percent(bh, bt) >= LIMIT]
+        if not lt:
+            print("%s: no file of this group was built by the tests run" % group)
+            continue
         print("%s: line coverage %.1f%% (%d/%d), branch coverage %.1f%% (%d/%d)"
               % (group, percent(lh, lt), lh, lt, percent(bh, bt), bh, bt))
     print("summary in %s" % os.path.relpath(os.path.join(OUT, "summary.txt")))
