@@ -12,10 +12,10 @@ MACRO_LIBS = ["fakeram7_64x256.lib", "fakeram7_256x256.lib", "fakeram7_2048x39.l
 MACROS = [os.path.splitext(name)[0] for name in MACRO_LIBS]
 
 
-def rtl_sources(absolute=True):
-    """The RTL files of rtl/stn_top.f, absolute or relative to the repository"""
+def rtl_sources(absolute=True, design="stn_top"):
+    """The RTL files of rtl/<design>.f, absolute or relative to the repository"""
     sources = []
-    with open(os.path.join(ROOT, "rtl", "stn_top.f")) as handle:
+    with open(os.path.join(ROOT, "rtl", design + ".f")) as handle:
         for line in handle:
             line = line.split("//", 1)[0].strip()
             if line and not line.startswith(("#", "+", "-")):

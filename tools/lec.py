@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Prove a netlist of stn_top equal to the RTL at the same build parameters with eqcheck.
-gatesyn writes the RTL as the word-level reference, the netlist is copied without the
+"""Prove a netlist of stn_top or stn_dm_top equal to the RTL at the same build parameters with
+eqcheck. gatesyn writes the RTL as the word-level reference, the netlist is copied without the
 layout's physical-only cells, and the job compares both, fakeram macros at their pins."""
 import argparse
 import json
@@ -16,6 +16,12 @@ from eq_common import CELL_LIBS, LIB_DIR, MACRO_LIBS, MACROS, ROOT, quoted, rtl_
 
 TOP = "stn_top"
 UNITS = ["stn_regs", "stn_ingress", "stn_band", "stn_me", "stn_snr", "stn_tnr", "stn_wr", "stn_refrd"]
+
+# A kept module built at parameters is written as name__hash, and a place built unlike the
+# others as name$N or name__hash$N
+VARIANT = re.compile(r"^(\w+?)(__[0-9a-f]+)?(\$\d+)?$")
+INSTANCE = re.compile(r"^(\s*)(\S+)(\s+)(\\\S+\s|\w+)(\s*\()", re.M)
+BOX_PARAMETERS = re.compile(r"^// (\S+): (\w+) #\((.*)\)\s*$")
 
 # Cells without logic that the layout adds: taps, fillers and decaps
 PHYSICAL_CELL = re.compile(r"^(TAPCELL|FILLER|DECAP)\w*_ASAP7_75t_[RLS]L?$")
@@ -93,10 +99,12 @@ def check_ports(reference, netlist, top):
     return golden, problems
 
 
-def only_module(source, target, top, rename=None, boxes=()):
+def only_module(source, target, top, rename=None, boxes=(), box_types=None):
     """Copy one module of a netlist, for a check with the modules below it as boxes. The
     module can be written under another name, and instances of variants of a box (box$N) are
-    written as the box itself, each variant having been proved equal to its RTL on its own."""
+    written as the box itself, each variant having been proved equal to its RTL on its own.
+    Where box_types is given, each box instance takes the type that the reference gave the
+    instance of that name, its box at the place's parameters."""
     with open(source) as handle:
         text = handle.read()
     match = re.search(r"^module\s+%s(?=[\s(]).*?^endmodule\b" % re.escape(top), text, flags=re.S | re.M)
@@ -105,30 +113,136 @@ def only_module(source, target, top, rename=None, boxes=()):
     module = match.group(0)
     if rename:
         module = re.sub(r"^module\s+%s" % re.escape(top), "module " + rename, module, count=1)
-    for box in boxes:
-        module = re.sub(r"(?m)^(\s*)%s\$\d+(?=\s)" % re.escape(box), r"\g<1>" + box, module)
+    if box_types is None:
+        for box in boxes:
+            module = re.sub(r"(?m)^(\s*)%s\$\d+(?=\s)" % re.escape(box), r"\g<1>" + box, module)
+    else:
+        missing = []
+
+        def retype(match):
+            if base_name(match.group(2)) not in boxes:
+                return match.group(0)
+            instance = instance_name(match.group(4))
+            if instance not in box_types:
+                missing.append(instance)
+                return match.group(0)
+            return match.group(1) + box_types[instance] + match.group(3) + match.group(4) + match.group(5)
+
+        module = INSTANCE.sub(retype, module)
+        if missing:
+            raise SystemExit("instances of boxes without a place in the reference: %s" % " ".join(missing))
     with open(target, "w") as handle:
         handle.write(module + "\n")
 
 
-def variants(source, top):
-    """Modules of the netlist that synthesis wrote for the module top: top itself and top$N"""
+# PLACES
+# Units built at parameters are proved each at the parameters of its own place. These are read
+# from the reference of the module around it, with the unit as a box named by its parameters,
+# from the top level down.
+def base_name(name):
+    return VARIANT.match(name).group(1) if VARIANT.match(name) else name
+
+
+def instance_name(word):
+    return word.strip().lstrip("\\")
+
+
+def netlist_modules(source):
+    """Module bodies of a netlist by name"""
     with open(source) as handle:
-        names = re.findall(r"^module\s+(%s(?:\$\d+)?)(?=[\s(])" % re.escape(top), handle.read(), flags=re.M)
+        text = handle.read()
+    return {match.group(1): match.group(0) for match in
+            re.finditer(r"^module\s+(\S+?)\s*\(.*?^endmodule\b", text, flags=re.S | re.M)}
+
+
+def kept_children(modules, name):
+    """(module, instance) of the kept modules that a module of the netlist holds"""
+    return [(match.group(2), instance_name(match.group(4))) for match in INSTANCE.finditer(modules[name])
+            if match.group(2) in modules and match.group(2) != name]
+
+
+def built_at_parameters(modules):
+    return any(VARIANT.match(name) and VARIANT.match(name).group(2) for name in modules)
+
+
+def box_reference(args, folder, top, params, boxes):
+    """The reference of an RTL module at its parameters with boxes named by theirs: the
+    parameters of each box (NAME=VALUE words) and the box of each instance"""
+    os.makedirs(folder, exist_ok=True)
+    words = [word for pair in params for word in ("-G", pair)]
+    blackboxes = [word for box in MACROS + sorted(boxes) for word in ("--blackbox", box)]
+    run(["gatesyn", "ref", "--top", top, "--boxes-by-parameters"] + blackboxes + words +
+        ["-I", os.path.join(ROOT, "rtl", "include"), "-o", os.path.join(folder, "ref.v"),
+         "--findings", os.path.join(folder, "ref.findings")] + rtl_sources(design=args.design) +
+        [os.path.join(ROOT, "tools", "macro_ports.v")], os.path.join(folder, "ref.log"))
+    box_params = {}
+    box_names = set()
+    with open(os.path.join(folder, "ref.v.boxes")) as handle:
+        for line in handle:
+            match = BOX_PARAMETERS.match(line)
+            if match:
+                box_params[match.group(1)] = [value.strip()[1:].replace("(", "=", 1).rstrip(")")
+                                              for value in re.split(r",\s*(?=\.)", match.group(3))]
+            match = re.match(r"^module\s+(\S+?)\s*\(", line)
+            if match:
+                box_names.add(match.group(1))
+    with open(os.path.join(folder, "ref.v")) as handle:
+        text = handle.read()
+    box_types = {instance_name(match.group(4)): match.group(2) for match in INSTANCE.finditer(text)
+                 if match.group(2) in box_names and base_name(match.group(2)) in boxes}
+    return box_params, box_types
+
+
+def place_parameters(args, modules, module, folder):
+    """Parameters of the RTL place of a netlist module, by a walk from the top level"""
+    paths = {args.design: []}
+    pending = [args.design]
+    while pending and module not in paths:
+        name = pending.pop(0)
+        for child, instance in kept_children(modules, name):
+            if child not in paths:
+                paths[child] = paths[name] + [(name, instance, child)]
+                pending.append(child)
+    if module not in paths:
+        raise SystemExit("module %s is not reached from %s in the netlist" % (module, args.design))
+    params = list(args.param)
+    for step, (parent, instance, child) in enumerate(paths[module]):
+        boxes = {base_name(name) for name, _ in kept_children(modules, parent)}
+        box_params, box_types = box_reference(args, os.path.join(folder, "%d_%s" % (step, base_name(parent))),
+                                              base_name(parent), params, boxes)
+        if instance not in box_types:
+            raise SystemExit("instance %s of %s is not in the reference of %s" % (instance, child, parent))
+        params = box_params.get(box_types[instance], [])
+    return params
+
+
+def variants(source, top):
+    """Modules of the netlist that synthesis wrote for the module top: top itself, top$N and,
+    built at parameters, top__hash and top__hash$N"""
+    with open(source) as handle:
+        names = re.findall(r"^module\s+(%s(?:__[0-9a-f]+)?(?:\$\d+)?)(?=[\s(])" % re.escape(top), handle.read(),
+                           flags=re.M)
     return sorted(set(names), key=lambda name: (len(name), name))
 
 
-def prove(args, netlist, work, module):
-    """One job in the folder work: the module of the netlist against args.top of the reference"""
+def prove(args, netlist, work, module, modules=None):
+    """One job in the folder work: the module of the netlist against args.top of the reference.
+    With the netlist's modules given, the reference is built at the parameters of the module's
+    place and its boxes are named by their parameters."""
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(os.path.join(work, "in"))
     os.chdir(work)
 
     # Reference at the same build parameters, macros as boxes
-    params = [word for pair in args.param for word in ("-G", pair)]
     kept = (UNITS if args.units_as_boxes else []) + args.box
+    place = args.param
+    if modules is not None and not args.golden_netlist:
+        place = place_parameters(args, modules, module, os.path.join(work, "places"))
+    params = [word for pair in place for word in ("-G", pair)]
     boxed = MACROS + kept
     boxes = [word for macro in boxed for word in ("--blackbox", macro)]
+    if modules is not None and not args.golden_netlist:
+        boxes.append("--boxes-by-parameters")
     if args.golden_netlist:
         # A netlist as the reference (a routed netlist against its synthesized one), its cells
         # read from the slow-corner Liberty files
@@ -138,7 +252,7 @@ def prove(args, netlist, work, module):
             "in/ref.findings", golden, os.path.join(ROOT, "tools", "macro_ports.v")], "ref.log")
     else:
         run(["gatesyn", "ref", "--top", args.top] + boxes + params + ["-I", os.path.join(ROOT, "rtl", "include"),
-            "-o", "in/ref.v", "--findings", "in/ref.findings"] + rtl_sources() +
+            "-o", "in/ref.v", "--findings", "in/ref.findings"] + rtl_sources(design=args.design) +
             [os.path.join(ROOT, "tools", "macro_ports.v")], "ref.log")
     findings = {}
     with open("in/ref.findings") as handle:
@@ -152,7 +266,13 @@ def prove(args, netlist, work, module):
     # Netlist without taps, fillers and decaps; ports as the RTL has them
     dropped = clean_netlist(netlist, "in/net.v")
     if kept or module != args.top:
-        only_module("in/net.v", "in/net.v", module, rename=args.top, boxes=kept)
+        box_types = None
+        if modules is not None and not args.golden_netlist:
+            with open("in/ref.v") as handle:
+                text = handle.read()
+            box_types = {instance_name(match.group(4)): match.group(2) for match in INSTANCE.finditer(text)
+                         if base_name(match.group(2)) in kept and match.group(2) not in MACROS}
+        only_module("in/net.v", "in/net.v", module, rename=args.top, boxes=kept, box_types=box_types)
     golden_ports, problems = check_ports("in/ref.v", "in/net.v", args.top)
     if problems:
         for problem in problems:
@@ -209,7 +329,7 @@ def prove(args, netlist, work, module):
              "reference          %s" % (args.golden_netlist or "RTL"),
              "module             %s%s%s" % (args.top, "" if module == args.top else " (netlist: %s)" % module,
                                             ", boxes: " + " ".join(kept) if kept else ""),
-             "parameters         %s" % (" ".join(args.param) or "default build"),
+             "parameters         %s" % (" ".join(place) or "default build"),
              "mode               %s" % args.mode,
              "hints              %s" % (args.stages or "none"),
              "ports compared     %d" % len(golden_ports),
@@ -225,7 +345,8 @@ def prove(args, netlist, work, module):
         handle.write("\n".join(lines) + "\n")
     print("\n".join(lines))
     if code != 0:
-        print("FAIL: equivalence not proved, see %s" % os.path.join(work, "check.log"))
+        print("FAIL: equivalence not proved (exit %s after %.0f s), see %s"
+              % ("time-out" if code is None else code, seconds, os.path.join(work, "check.log")))
         return 1, seconds, code
     print("PASS: the netlist is equivalent to the %s" % ("reference netlist" if args.golden_netlist else "RTL"))
     return 0, seconds, code
@@ -234,11 +355,12 @@ def prove(args, netlist, work, module):
 # MAIN
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("netlist", help="synthesized or routed netlist of stn_top")
+    parser.add_argument("netlist", help="synthesized or routed netlist of the design")
+    parser.add_argument("--design", default=TOP, help="top level of the netlist and its file list rtl/DESIGN.f")
     parser.add_argument("--name", default="default", help="folder under build/lec")
     parser.add_argument("--param", action="append", default=[], help="build parameter NAME=VALUE")
     parser.add_argument("--stages", help="stages folder of the synthesis run that made the netlist")
-    parser.add_argument("--top", default=TOP, help="module compared, stn_top or a unit kept whole")
+    parser.add_argument("--top", help="module compared, the design (the default) or a unit kept whole")
     parser.add_argument("--units-as-boxes", action="store_true",
                         help="compare only the logic around the units, which stay boxes on both sides")
     parser.add_argument("--box", action="append", default=[],
@@ -250,6 +372,9 @@ def main():
     parser.add_argument("--wall", type=int, default=5400, help="time budget of the check, seconds")
     parser.add_argument("--threads", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
+    args.top = args.top or args.design
+    if args.units_as_boxes and args.design != TOP:
+        raise SystemExit("--units-as-boxes names the units of %s; give the units of %s with --box" % (TOP, args.design))
 
     netlist = os.path.realpath(args.netlist)
     if not os.path.isfile(netlist):
@@ -264,8 +389,13 @@ def main():
 
     # The checker refuses paths through symbolic links and inputs in its own folder
     work = os.path.realpath(os.path.join(ROOT, "build", "lec", args.name))
-    if args.golden_netlist or args.top == TOP:
-        return prove(args, netlist, work, args.top)[0]
+    modules = None
+    if not args.golden_netlist:
+        modules = netlist_modules(netlist)
+        if not built_at_parameters(modules):
+            modules = None
+    if args.golden_netlist or args.top == args.design:
+        return prove(args, netlist, work, args.top, modules)[0]
 
     # A module kept in place can be written in variants, one for each place that came out unlike
     # (top, top$1, ..). Each variant is proved against the RTL module in a folder of its own.
@@ -273,12 +403,12 @@ def main():
     if not names:
         raise SystemExit("module %s is not in %s" % (args.top, netlist))
     if names == [args.top]:
-        return prove(args, netlist, work, args.top)[0]
+        return prove(args, netlist, work, args.top, modules)[0]
     shutil.rmtree(work, ignore_errors=True)
     results = []
     for name in names:
         folder = os.path.join(work, name.replace("$", "_v"))
-        results.append((name,) + prove(args, netlist, folder, name))
+        results.append((name,) + prove(args, netlist, folder, name, modules))
     lines = ["%-24s %-9s %6.0f s  exit %s" % (name, "proved" if failed == 0 else "FAILED", seconds,
                                             "time-out" if code is None else code)
              for name, failed, seconds, code in results]
