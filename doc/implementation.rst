@@ -204,3 +204,107 @@ Flow time                37.5 min                    30.4 min                   
 The final layouts split the uncertainty (50 ps setup, 20 ps hold) and aim the
 hold repair 25 ps past zero. They need about 66,000 hold buffers and close
 hold at both corners.
+
+Demosaic
+--------
+
+The demosaic ``stn_dm_top`` is laid out by the same flow with the same
+settings and corners, from its own constraints ``syn/stn_dm_top.sdc``, which
+give it the clock, uncertainty and I/O budget of ``stn_top``. ``make pnr-dm``
+(or ``make pnr PNR_DESIGN=stn_dm_top``) runs its sign-off layout ``units`` in
+``build/pnr/dm-units/``, where the routed files are ``stn_dm_top_routed.*``,
+and then the same three checks. The gate-level check is dm_smoke, and the
+X-start check watches the eight control outputs of the demosaic.
+
+The ``units`` layout keeps these modules whole through synthesis and layout:
+
+======================= ==================================================
+Module                  Kept inside
+======================= ==================================================
+stn_ring_store          each of the three row rings
+stn_ring_sched          each of the three row rings
+stn_credit_fifo         stn_dm_out
+stn_dm_chroma_tap       stn_dm_chroma_pixel (25 taps)
+stn_dm_chroma_norm      stn_dm_chroma_pixel (two, for Cr and Cb)
+stn_dm_chroma_pixel     stn_dm_chroma (one per pixel of the beat)
+stn_ring                stn_dm_top (raw, interpolated and chroma rings)
+stn_dm_regs             stn_dm_top
+stn_ingress             stn_dm_top
+stn_dm_green            stn_dm_top
+stn_dm_rb               stn_dm_top
+stn_dm_chroma           stn_dm_top
+stn_dm_out              stn_dm_top
+======================= ==================================================
+
+Each module is proved against its RTL before the module that holds it, with
+the kept modules inside it as boxes. The three rings, their stores and
+schedules and the chroma taps are built at parameters other than their
+defaults, so each is proved at the parameters of its own place, which the
+proof reads from the RTL of the module around it.
+
+The die is 745.2 µm square at 45% utilization. Its 62 fakeram7_256x256
+macros take 173,166 µm² of the 549,063 µm² core:
+
+================ ======= ==================================================
+Macro            Count   Use
+================ ======= ==================================================
+fakeram7_256x256 8       raw ring, 8 rows (``u_raw_ring.u_store``)
+fakeram7_256x256 10      interpolated ring, 5 rows (``u_interp_ring.u_store``)
+fakeram7_256x256 44      chroma ring, 11 rows (``u_chroma_ring.u_store``)
+================ ======= ==================================================
+
+Demosaic results
+----------------
+
+The layout passes at both corners. It ran once through ``make pnr-dm`` from
+an empty build folder on the RTL of commit 4bc4282, and the report check and
+every sign-off check passed in that call, which took 31.6 minutes on 8 cores
+shared with other jobs. Slack is after extraction of the routed layout, in ps.
+
+========================= ==================================================
+Figure                    units (sign-off)
+========================= ==================================================
+Cells before layout       477,873 (103,126 registers)
+Cells, without fill       632,603
+Hold buffers              69,773 (61,206 after the clock tree, 8,567 after
+                          global routing)
+Macros                    62
+Cell area                 257,918 µm² (macros 173,166)
+Die                       555,290 µm²
+Utilization               47.0%
+Router DRC violations     0
+Unrouted nets             0 of 670,512
+Data ports with min and   291 of 291
+max delays
+WC setup, hold slack      +719.1, +46.7
+BC setup, hold slack      +1,599.0, +14.9
+Failing endpoints         0
+Flow time                 19.3 min
+========================= ==================================================
+
+The worst setup path at WC starts at the APB address input (``paddr[6]``
+into the chroma noise table of stn_dm_regs), and the worst hold path at BC
+is the chroma ring's registered write data into a macro's ``wd_in``.
+
+====================== =====================================================
+Sign-off check         Result
+====================== =====================================================
+Routed netlist         proved equal to the synthesized netlist in 29 s
+Synthesized netlist    every job against the RTL proved (exit 0), the
+                       longest the chroma pixel with its taps and
+                       normalizations as boxes (141 s), then stn_dm_chroma
+                       (30 s) and stn_dm_rb (17 s), every other job in 6 s
+                       or less
+Gate level             dm_smoke passed on the routed netlist
+X start                passed on the routed netlist, 526 cycles checked,
+                       none unknown
+====================== =====================================================
+
+A trial layout of an earlier state of this RTL, while the ring cells and
+the ingress were still changing, passed the report check with +735.7 and
++53.8 ps at WC and +1,606.0 and +17.0 ps at BC, in 33.0 minutes of flow on
+a busier machine. Its routed netlist proved against its synthesized one and
+passed dm_smoke and the X-start check, and the proofs against the RTL failed
+only where the RTL had changed after its synthesis. Since then ``make pnr``
+keeps the checksums of the RTL it synthesized and refuses the proof against
+the RTL once they differ.

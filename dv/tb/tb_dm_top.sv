@@ -46,11 +46,16 @@ module tb_dm_top #(
   wire               irq_frame_done;
   wire               irq_error;
 
+  // A netlist has its build fixed and takes no parameters
+`ifdef STN_GATE_LEVEL
+  stn_dm_top u_dut (
+`else
   stn_dm_top #(
       .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
       .MAX_WIDTH       (MAX_WIDTH),
       .MAX_HEIGHT      (MAX_HEIGHT)
   ) u_dut (
+`endif
       .clk           (clk),
       .rst_n         (rst_n),
       .s_axis_tvalid (s_axis_tvalid),

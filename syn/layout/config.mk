@@ -1,9 +1,11 @@
-export DESIGN_NAME     = stn_top
-export DESIGN_NICKNAME = stn_top
+# STN_LAYOUT_DESIGN names the top level, stn_top unless it is set, and its constraints syn/<top>.sdc
+STN_LAYOUT_DESIGN     ?= stn_top
+export DESIGN_NAME     = $(STN_LAYOUT_DESIGN)
+export DESIGN_NICKNAME = $(STN_LAYOUT_DESIGN)
 export PLATFORM        = asap7
 
 # The netlist comes from synthesis (SYNTH_NETLIST_FILES on the command line)
-export SDC_FILE        = $(realpath $(dir $(DESIGN_CONFIG))../stn_top.sdc)
+export SDC_FILE        = $(realpath $(dir $(DESIGN_CONFIG))../$(DESIGN_NAME).sdc)
 
 # MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \

@@ -1,4 +1,5 @@
 """Check a finished layout against its pass criteria and write its summary, per corner."""
+import argparse
 import json
 import re
 import sys
@@ -114,17 +115,17 @@ def read_drc(path, errors):
     return errors
 
 
-def read_ports(netlist):
+def read_ports(netlist, design):
     """Port bits of the top module of the routed netlist, by direction."""
     ports = {"input": set(), "output": set()}
     text = need(netlist).read_text()
-    top = re.search(r"^module stn_top\b", text, re.M)
+    top = re.search(rf"^module {design}\b", text, re.M)
     if not top:
-        raise LayoutError(f"{netlist.name}: no module stn_top")
-    # A netlist that keeps its units holds their modules too, so only stn_top's own text is read.
+        raise LayoutError(f"{netlist.name}: no module {design}")
+    # A netlist that keeps its units holds their modules too, so only the top module's own text is read.
     end = text.find("\nendmodule", top.end())
     if end < 0:
-        raise LayoutError(f"{netlist.name}: stn_top has no endmodule")
+        raise LayoutError(f"{netlist.name}: {design} has no endmodule")
     for match in re.finditer(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+);", text[top.end():end], re.M):
         direction, name = match.group(1), match.group(4)
         if direction == "inout":
@@ -198,10 +199,10 @@ def stage_times(logs):
     return times
 
 
-def summarize(folder):
+def summarize(folder, design):
     work = folder / "flow"
-    logs = work / "logs/asap7/stn_top/base"
-    reports = work / "reports/asap7/stn_top/base"
+    logs = work / f"logs/asap7/{design}/base"
+    reports = work / f"reports/asap7/{design}/base"
     params_file = need(folder / "params.txt")
     params = params_file.read_text().strip() or "default build"
 
@@ -209,7 +210,7 @@ def summarize(folder):
     route = metrics(logs / "5_2_route.json")
     read_units(reports / "6_units.rpt")
     clocks, period, covered = read_constraints(reports / "6_constraints.sdc")
-    ports = read_ports(folder / "stn_top_routed.v")
+    ports = read_ports(folder / f"{design}_routed.v", design)
     drc = read_drc(reports / "5_route_drc.rpt", int(metric(route, "detailedroute__route__drc_errors", "5_2_route.json")))
     signal_nets, unrouted = read_unrouted(reports / "6_unrouted.rpt")
     times = stage_times(logs)
@@ -225,7 +226,7 @@ def summarize(folder):
 
     name = folder.name
     lines = [
-        f"layout                    {name} ({params})",
+        f"layout                    {name}, {design} ({params})",
         f"clock period (ps)         {period:.0f}",
         f"cells                     {metric(finish, 'finish__design__instance__count__stdcell', '6_report.json'):.0f} (without fill)",
         f"macros                    {metric(finish, 'finish__design__instance__count__macros', '6_report.json'):.0f}",
@@ -260,14 +261,16 @@ def summarize(folder):
 
 
 def main():
-    if len(sys.argv) < 2:
-        sys.exit("usage: layout_report.py LAYOUT_FOLDER..")
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--design", default="stn_top", help="top level of the layouts")
+    parser.add_argument("folders", nargs="+", help="layout folders")
+    args = parser.parse_args()
     passed = True
-    for argument in sys.argv[1:]:
+    for folder in args.folders:
         try:
-            passed &= summarize(Path(argument))
+            passed &= summarize(Path(folder), args.design)
         except LayoutError as error:
-            print(f"layout {Path(argument).name}: FAIL: {error}")
+            print(f"layout {Path(folder).name}: FAIL: {error}")
             passed = False
     sys.exit(0 if passed else 1)
 
