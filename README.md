@@ -1,10 +1,12 @@
 # Stancha-TNR
 
-This repository holds two blocks for a camera pipeline: Stancha-TNR
+This repository holds three blocks for a camera pipeline: Stancha-TNR
 (`stn_top`), a motion-compensated temporal and spatial noise-reduction engine
-for RAW12 Bayer video, and its companion demosaic with chroma denoise
-(`stn_dm_top`), which turns the RAW12 stream into RGB. Each is usable alone,
-and both share the common cells and the ingress.
+for RAW12 Bayer video, and two companion blocks, a demosaic with chroma
+denoise (`stn_dm_top`), which turns the RAW12 stream into RGB, and a
+dual-gain HDR merge (`stn_hdr_top`), which merges a high-gain and a low-gain
+RAW12 capture into one linear RAW16 stream. Each is usable alone, and all
+three share the common cells and the ingress.
 
 ## Noise reduction (stn_top)
 
@@ -63,15 +65,18 @@ differences are smoothed by an edge-preserving chroma filter.
   threshold, and red and blue from color differences, horizontal and vertical at G sites and along
   the diagonal with the lower gradient at R and B sites, all four Bayer phases.
 - Green carried in eighths and color differences in quarters of a DN between the stages.
+- A color-difference pair whose two differences disagree by more than 512 DN is split and the
+  side whose green is nearer the center's is taken, limited to its samples' range, so edges
+  between saturated colors keep their colors.
 - Chroma filter of 25 taps at 0, ±2 and ±4 pixels (9 x 9 footprint) with six symmetric spatial
   weights and a range weight from a 16-point table at the chroma distance over sigma, sigma from an
   interpolated 16-segment chroma noise profile at the center's green, normalized through the shared
   reciprocal table. With the filter off, R and B pass at the same latency.
-- Three row rings of single-port RAMs (8, 5 and 11 rows), at most one access per RAM per clock,
-  edges mirrored by row select and in the window registers. The line delay is 10 rows plus 61
-  clocks.
-- Per-beat credits into a 40-entry output FIFO in flops, so downstream backpressure pauses the
-  chroma ring's reads and never stalls the filter pipeline.
+- Three row rings of single-port RAMs (8, 5 and 11 rows) with whole beats packed into 256-bit RAM
+  words (5, 2 and 1 beats a word at P = 4), at most one access per RAM per clock, edges mirrored
+  by row select and in the window registers. The line delay is 10 rows plus 61 clocks.
+- Per-beat credits into a 40-entry output FIFO in flops, one cell with one pointer pair, so
+  downstream backpressure pauses the chroma ring's reads and never stalls the filter pipeline.
 - Full rate for back-to-back frames with no blanking when H ≥ 12 and W/P ≥ 40. Smaller frames are
   processed at a lower rate.
 - The ingress of `stn_top`, so the same recovery from short and long lines, missing and early start
@@ -79,15 +84,58 @@ differences are smoothed by an edge-preserving chroma filter.
   error interrupts, and per-frame counts of horizontal and vertical green decisions and flagged rows.
 - Build parameters PIXELS_PER_CLOCK (4, or 2) and MAX_WIDTH (256 to 8192).
 
+## HDR merge (stn_hdr_top)
+
+The HDR merge takes a high-gain (HG) and a low-gain (LG) RAW12 capture of the
+same scene at four pixels per clock each and 333 MHz, and sends one linear
+RAW16 stream in HG digital numbers. Below HG's clip knee the output is HG,
+towards the knee it blends into LG scaled by the gain ratio, and where the two
+captures disagree by more than their noise the weight moves to LG, so a moving
+object is never drawn from two captures.
+
+```
+ s_hg_axis ──► stn_ingress (HG) ──► HG ring ──┐                      ┌──► stn_hdr_motion ── wm ──┐
+                                              ├── one read schedule ─┤                           ├──► stn_hdr_merge ──► stn_hdr_out ──► m_axis
+ s_lg_axis ──► stn_ingress (LG) ──► LG ring ──┘   (stn_hdr_ring)     └──► center pixels ─────────┘
+ APB ◄──► stn_hdr_regs (registers, pairing of the streams, two frame contexts, interrupts, statistics) ──► every unit
+```
+
+### Features
+
+- Two AXI4-Stream inputs, 48 bits (4 x RAW12) each, and one output of 64 bits (4 x RAW16), with
+  `tuser` start of frame and `tlast` end of line, frames from 16 x 8 to MAX_WIDTH x MAX_HEIGHT.
+- Black levels per stream, gain ratio R from 1.0 to 16.0 with 16 fraction bits, LG kept with 4
+  fraction bits, weights with 10 fraction bits and the blend rounded half up into 16 bits.
+- Saturation weight from a 16-point table at HG's raw level, and a motion weight per 2x2 quad
+  from the 3 x 3 quad boxes of both streams clipped at CLIP, their difference over an
+  interpolated 16-segment noise profile through the shared reciprocal and ratio cells, and a
+  16-point motion table. Modes merge, HG only and LG only, and motion weighting on or off.
+- Pairing of the two streams in clocks (PAIR_WINDOW): a late partner is dropped at full rate and
+  never opens a pair of its own, an absent stream's rows are padded and flagged, and a stream that
+  stops in mid-frame is ended after PAIR_WINDOW clocks, so a lost frame costs one flagged frame and
+  a lasting skew never hangs or drifts. Flagged rows take the other stream alone.
+- Two row rings of 10 rows (five 48-bit beats to a 256-bit RAM word, 20 macros), each with its
+  own `tready`, read in lockstep by one schedule of the common ring cells, so either stream may
+  lead by two rows with no stall. The line delay is 3 rows plus 38 clocks after the later
+  stream's row, plus the frame start wait of 2 clocks for a joining stream.
+- The demosaic's credit FIFO cell at the output, so backpressure pauses the ring reads and never
+  stalls a pipeline. Full rate for back-to-back pairs with no blanking when W/P ≥ 21.
+- The shared ingress on each stream, with its two pairing controls, so the same recovery from
+  short and long lines, missing and early start of frame and illegal geometry. APB4 registers
+  copied per pair into two contexts, frame-done and error interrupts with one error byte per
+  stream, and per-frame counts of pixels with wm below one half, pixels with wsat = 0 and flagged
+  rows of each stream.
+- Build parameters PIXELS_PER_CLOCK (4, or 2) and MAX_WIDTH (256 to 8192).
+
 ## Folders
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | Verilog-2005 RTL, file lists `rtl/stn_top.f` and `rtl/stn_dm_top.f`, shared localparams in `rtl/include/` |
-| `sw/` | register headers for software, `stn_regs.h` and `stn_dm_regs.h` |
-| `doc/` | interfaces (`interface.rst`, `dm_interface.rst`), design specifications, unit notes, implementation, verification plans, design review |
+| `rtl/` | Verilog-2005 RTL, file lists `rtl/stn_top.f`, `rtl/stn_dm_top.f` and `rtl/stn_hdr_top.f`, common cells in `rtl/common/`, shared localparams in `rtl/include/` |
+| `sw/` | register headers for software, `stn_regs.h`, `stn_dm_regs.h` and `stn_hdr_regs.h` |
+| `doc/` | interfaces (`interface.rst`, `dm_interface.rst`, `hdr_interface.rst`), design specifications, unit notes, implementation, verification plans, formal proofs, design review |
 | `dv/` | reference models, scenarios, testbenches, checkers, gate-level benches, mutants |
-| `syn/` | timing constraints (`stn_top.sdc`, `stn_dm_top.sdc`) and the layout settings (`syn/layout/`) |
+| `syn/` | timing constraints (`stn_top.sdc`, `stn_dm_top.sdc`, `stn_hdr_top.sdc`) and the layout settings (`syn/layout/`) |
 | `formal/` | SymbiYosys proofs |
 | `tools/` | the recipes that call the team's synthesis, layout, simulation and equivalence tools, with their versions |
 
@@ -95,10 +143,10 @@ differences are smoothed by an edge-preserving chroma filter.
 
 The test command is `make ci`, which runs:
 
-- `make lint`: Verilator `-Wall` and slang on the eight shipped builds of `stn_top` and the four of
-  `stn_dm_top`;
-- `make test`: the self-tests of both reference models, then every top-level scenario, build
-  variant and unit testbench of `dv/tests/ci.txt`, bit-exact against the reference models;
+- `make lint`: Verilator `-Wall` and slang on the eight shipped builds of `stn_top` and the four
+  each of `stn_dm_top` and `stn_hdr_top`;
+- `make test`: the self-tests of the three reference models, then every top-level scenario, target,
+  build variant and unit testbench of `dv/tests/ci.txt`, bit-exact against the reference models;
 - `make elab`: the synthesis tool's design check (no latch, loop, undriven or multiply driven net);
 - `make coverage`: line and branch coverage of each block's RTL on Verilator over the same tests,
   at least 90% each, and every cover property of the checkers hit;
@@ -107,14 +155,15 @@ The test command is `make ci`, which runs:
 
 Outside CI:
 
-- `make synth` and `make synth-dm` synthesize the default build of `stn_top` and of `stn_dm_top`
-  for ASAP7 at the slow corner.
+- `make synth`, `make synth-dm` and `make synth-hdr` synthesize the default build of `stn_top`, of
+  `stn_dm_top` and of `stn_hdr_top` for ASAP7 at the slow corner.
 - `make pnr` lays out the whole of `stn_top` at the default build with its units kept whole (layout
   `units`) under the OpenROAD flow scripts, at 333 MHz with the WC and BC corners, checks the
   reports, then proves the routed netlist equal to its synthesized netlist and that netlist equal
   to the RTL unit by unit, and runs the gate-level and X-start tests on the routed netlist.
   `units` is the sign-off layout. `make pnr PNR_LAYOUT=default` lays out the same build flat for
-  comparison. `doc/implementation.rst` describes the flow.
+  comparison. `make pnr-dm` (`make pnr PNR_DESIGN=stn_dm_top`) does the same for the demosaic, from
+  the same layout settings and its own constraints. `doc/implementation.rst` describes the flow.
 - `make gls` and `make xstart` run smoke_small on a netlist, the second checking that no control
   output is unknown after reset.
 
@@ -189,17 +238,42 @@ M42 is proved equivalent. `.ci/run` took 11 minutes 35 seconds on 8 cores from a
 |---|---|---|---|
 | `s_axis_tready` after reset, 3840 x 64 frames back to back with no blanking, downstream always ready | never drops | 0 cycles low | `make test` (dm_throughput_target) |
 | The same at the full-rate limits, 160 x 12 frames | never drops | 0 cycles low | `make test` (dm_full_rate_limits) |
-| CPSNR against bilinear demosaic of the same mosaic, chroma filter off, four synthetic scenes with known RGB | at least +3 dB | +8.9 dB (slanted edges), +11.0 dB (steep edges), +16.4 dB (zone plate), +7.8 dB (colored texture) | `make test` (dm_cpsnr_target) |
+| CPSNR against bilinear demosaic of the same mosaic, chroma filter off, four synthetic scenes with known RGB | at least +3 dB | +10.8 dB (slanted edges), +12.4 dB (steep edges), +16.3 dB (zone plate), +7.8 dB (colored texture) | `make test` (dm_cpsnr_target) |
+| The same on slanted edges between saturated red, green, blue and yellow at 3800 and 300 DN, two phases each | at least +3 dB | +6.5 and +6.3 dB (edges), +5.7 and +5.7 dB (steep edges) | `make test` (dm_saturated_edges) |
 | Standard deviation of R − G and B − G, flat gray patch at mid scale, σ = 2% of full scale on the mosaic, filter on against off | at most half | 0.423 and 0.450 | `make test` (dm_chroma_target) |
-| Widening of the 10-90% transition of R − G across a step of +800 DN in R − G and −800 DN in B − G, same settings | at most 1 pixel | −0.06 pixel (1.72 against 1.79) | `make test` (dm_chroma_target) |
+| Widening of the 10-90% transition of R − G across a step of +800 DN in R − G and −800 DN in B − G, same settings | at most 1 pixel | −0.07 pixel | `make test` (dm_chroma_target) |
 | Error against the floating-point model given the bit-exact green and diagonal decisions | MAE ≤ 0.5 DN, max ≤ 2 DN | MAE 0.244 DN, max 1.198 DN | `make test` (dm_accuracy_target) |
 | Line delay in unstalled flow, 256 x 24 frames | 10 rows plus the specified pipeline latency | 10·W/P + 61 clocks at P = 4, + 62 at P = 2 | `make test` (dm_line_delay, dm_line_delay_ppc2) |
+| Macro bits used in each row ring, default build | at least 60% | raw 75%, interp 84%, chroma 66% (5, 2 and 1 beats a 256-bit word) | `make synth-dm` (62 macros) |
 
-`make synth-dm` reports 442,879 cells (98,936 registers), 96 fakeram macros and 335,403 µm² for
-the default build, with a worst slack of +396 ps on fan-out wire loads before repair, on the
-normalization of a chroma filter pixel (`u_norm_recip.rcp` into `u_cb_norm.hi_top_s20`). The
-synthesis tool's layout estimate is met by 641 ps, on a weighted product of a chroma tap. The row
-rings take 264,181 µm² of macros. The demosaic has not been laid out.
+Layout of the demosaic at the default build, 333 MHz (3,000 ps), slack after extraction of the
+routed layout:
+
+| Layout | Corner | Setup slack | Hold slack | Cells (without fill) | Cell area | Macros | Router DRC | Unrouted nets | Measured by |
+|---|---|---|---|---|---|---|---|---|---|
+| units (sign-off) | WC | +719.1 ps | +46.7 ps | 632,603 | 257,918 µm² | 62 | 0 | 0 | `make pnr-dm` |
+| units (sign-off) | BC | +1,599.0 ps | +14.9 ps | | | | | | `make pnr-dm` |
+
+The sign-off run was one call of `make pnr-dm` from an empty build folder on the RTL of commit
+4bc4282, with the packed row rings. It took 31.6 minutes on 8 cores shared with other jobs, 19.3
+of them in the layout flow, and every one of its 291 data ports has a minimum and a maximum delay.
+The same call ran every check below.
+
+| Sign-off check | Result | Measured by |
+|---|---|---|
+| Routed `units` netlist against its synthesized netlist | proved (29 s) | `make pnr-dm` (pnr-lec-routed) |
+| Synthesized `units` netlist against the RTL, module by module, each at the parameters of its place | every job proved (exit 0): the 3 ring stores (1 to 5 s), the 3 ring schedules (1 s each), the credit FIFO (5 s), the 25 variants of the chroma tap (2 to 3 s each), the 2 of its normalization (2 and 3 s), the chroma pixel with taps and normalizations as boxes (141 s), stn_dm_regs (6 s), stn_ingress (2 s), the 3 rings with their stores and schedules as boxes (1 s each), stn_dm_green (5 s), stn_dm_rb (17 s), stn_dm_chroma with its pixels as boxes (30 s), stn_dm_out with its FIFO as a box (1 s) and the logic around the units (1 s) | `make pnr-dm` (pnr-lec-rtl) |
+| dm_smoke on the routed `units` netlist | passed | `make pnr-dm` (pnr-gls) |
+| Control outputs known from the first cycle after reset, started from X, on the routed netlist | passed, 526 cycles checked, none unknown | `make pnr-dm` (pnr-gls) |
+
+`make synth-dm` reports 456,464 cells (102,051 registers), 62 fakeram macros and 244,103 µm² for
+the default build, with a worst slack of +350 ps on fan-out wire loads before repair, on the
+normalization of a chroma filter pixel (`u_cb_norm.mag_s19` into `u_cb_norm.hi_top_s20`). The
+synthesis tool's layout estimate is met by 634 ps. The row rings take 170,617 µm² of macros.
+Before the rings packed whole beats into 256-bit words, the same run gave 442,879 cells (98,936
+registers), 96 macros and 335,403 µm², of which 264,181 µm² were macros, and +396 ps. The
+synthesis inside `make pnr-dm`, with the units and their pieces kept whole, reports 477,873 cells
+and a worst slack of +326 ps.
 
 ## Release status
 
