@@ -301,10 +301,14 @@ ring build, 6,767 and 14,812 for dm_color, 4,476 and 9,996 for dm_chroma).
 Coverage and mutants
 --------------------
 
-``dv/coverage/run_coverage.py`` measures the demosaic RTL separately over
-the demosaic cases and fails when a cover property of the demosaic checkers
-was never hit. We did not run it for these notes, so no coverage figure is
-given.
+``dv/coverage/run_coverage.py`` measures the demosaic's own RTL over the
+demosaic cases, and the common cells (the ring cells, the credit FIFO, the
+ingress and the arithmetic cells) over every test of the three blocks that
+builds them. It fails when a cover property of a checker was never hit. On
+commit d701549 the demosaic's own RTL reached 100% of its 460 lines and 196
+branches, and the common group 100% of lines and 99.2% of branches, where the
+three branches missed are in the ingress and listed in the verification
+notes of stn_top and of the HDR merge.
 
 The demosaic has 30 rows in the mutant table, M31 to M60. M31 to M42 were
 drawn with the seed name demosaic. M43 to M60 were drawn once with the seed
@@ -349,11 +353,21 @@ both reported not equivalent. No demosaic row is waived. The demosaic units
 are listed in ``dv/mutants/enabled_units.txt``, so ``make mutants`` runs these
 rows in CI.
 
+Formal proofs and sign-off
+--------------------------
+
+The context handling of stn_dm_regs, the credit FIFO's accounting and the
+ring's row ownership and center order are proved by k-induction at small
+sizes (``doc/formal.rst``), and each property also runs as a bound checker in
+the demosaic bench. ``make pnr-dm`` lays out the default build and proves the
+routed netlist against the synthesized one and that netlist against the RTL
+module by module, then runs dm_smoke and the X-start check on the routed
+netlist (``doc/implementation.rst``).
+
 Not verified
 ------------
 
-- No formal proof of the demosaic.
-- No gate-level simulation, no equivalence check of a netlist against the RTL
-  and no layout of the demosaic.
-- Strongly saturated color edges, which fall short of the CPSNR target (see
-  Targets).
+- The ring's data path (word packing, held words, window select and
+  mirroring) is covered by simulation only, not by a proof.
+- The flat netlist of the whole demosaic is not proved against the RTL in
+  one job, only module by module.
