@@ -718,8 +718,13 @@ annotated copy of the sources. Builds go to ``build/cov/``.
   whatever its number of instances.
 - A failed run adds nothing.
 
-The run fails when a test fails, when either total is below 90 %, when an
-exclusion is stale or when a cover property of the checkers was never hit.
+Files are measured in groups. A file that only one block's file list names
+(``rtl/stn_top.f``, ``rtl/stn_dm_top.f`` or ``rtl/stn_hdr_top.f``) belongs to
+that block, and a file that two or more lists name (the ingress, the ring and
+FIFO cells and the arithmetic cells) to the common group, which is measured
+once over every test that builds it. The run fails when a test fails, when a
+group is below 90 % of its lines or branches, when an exclusion is stale or
+when a cover property of the checkers was never hit.
 
 Exclusions are kept in ``dv/coverage/exclusions.txt``, one per line as
 ``file:line`` or ``file:first-last``, the text of the first line in quotes
@@ -740,30 +745,30 @@ at ``-O0``.
 ``--commit REV`` measures a commit exported to ``build/cov/src`` instead of
 the working tree, and ``--report-only`` redoes the merge and the summary.
 
-Results of ``make coverage`` on the final tree, with all 57 runs passing and
-every cover property hit:
+Results of ``make coverage`` on commit d701549, with all 167 runs of the
+three blocks passing:
 
-=========== ===== ================== ================
-Unit        Files Lines              Branches
-=========== ===== ================== ================
-common      7     191/191 (100 %)    154/154 (100 %)
-stn_band    7     591/591 (100 %)    253/253 (100 %)
-stn_ingress 1     201/201 (100 %)    81/83 (97.6 %)
-stn_me      5     287/287 (100 %)    88/88 (100 %)
-stn_refrd   3     123/123 (100 %)    61/61 (100 %)
-stn_regs    2     260/264 (98.5 %)   118/122 (96.7 %)
-stn_snr     6     70/70 (100 %)      21/21 (100 %)
-stn_tnr     2     51/51 (100 %)      12/12 (100 %)
-stn_wr      3     149/149 (100 %)    76/76 (100 %)
-total       36    1923/1927 (99.8 %) 864/870 (99.3 %)
-=========== ===== ================== ================
+=========== ================== ================
+Group       Lines              Branches
+=========== ================== ================
+stn_top     1509/1513 (99.7 %) 622/626 (99.4 %)
+demosaic    460/460 (100 %)    196/196 (100 %)
+HDR merge   582/588 (99.0 %)   231/233 (99.1 %)
+common      729/729 (100 %)    365/368 (99.2 %)
+=========== ================== ================
 
-The points never reached are two ingress branches (the granted first beat of
-a frame waiting for ``out_free``, and a cycle without a beat while a long line
-is discarded) and the REF_BASE0_HI and REF_BASE1_HI registers at
+Counted as before the groups, with its shared files and over its own tests
+only, stn_top reaches 1960/1964 lines (99.8 %) and 881/888 branches
+(99.2 %); the ingress has grown by its two pairing controls. Five exclusions
+fall in stn_top's own files and the reciprocal table's in the common group.
+
+The stn_top points never reached are two ingress branches (the granted first
+beat of a frame waiting for ``out_free``, and a cycle without a beat while a
+long line is discarded) and the REF_BASE0_HI and REF_BASE1_HI registers at
 ``ADDR_WIDTH`` 32. A frame granted while the output is backpressured, a
 discard with the source idle for a cycle, and accesses of both HI registers
-in a top-level ``ADDR_WIDTH`` 40 build would close them.
+in a top-level ``ADDR_WIDTH`` 40 build would close them. The HDR merge's
+misses are listed in its verification notes.
 
 Gate level and equivalence
 --------------------------
