@@ -441,8 +441,10 @@ The implementation settles these details of the timings above:
 - A silence count that reaches PAIR_WINDOW in cycle c gives the
   ``regs_*_frame_end`` pulse in cycle c + 1. An answer to the same stream that
   falls due in cycle c + 1 is given one cycle later.
-- A late partner sets PAIR_MISSED in ERR_STATUS in the cycle of its skip
-  answer. FRAME_STATUS takes PAIR_MISSED only at the expiry of the pair.
+- A late partner's PAIR_MISSED is set in ERR_STATUS in cycle t, the cycle its
+  skip is decided, so it reads as set from the cycle of the skip answer on. A
+  write of one to it in cycle t leaves it set. FRAME_STATUS takes PAIR_MISSED
+  only at the expiry of the pair.
 - CONFIG_ERR and RATIO_ERR are set when the ingress takes the dropped frame
   (``ing_*_cfg_err``), with the reason of the pair's snapshot.
 - ERR_STATUS clears the bits of the byte lanes written. IRQ_STATUS and

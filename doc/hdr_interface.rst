@@ -309,7 +309,7 @@ Ordering
   from before the close. The read in the next cycle returns the new ones.
 - When an event sets a status bit in the same cycle as a write clears it, the
   bit ends set. A write of one to a bit that no event sets in that cycle
-  clears it.
+  clears it. A bit set in cycle c reads as set from cycle c + 1.
 - A write of PAIR_WINDOW applies to the window and silence counts from the
   next cycle, including those already running.
 

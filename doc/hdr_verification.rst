@@ -226,12 +226,23 @@ reads at −1, 0, +1 and +2 edges from the last        hdr_read_at_close
 accepted beat of a pair
 W1C of IRQ_STATUS in the cycle the bit is raised     hdr_irq_done_w1c_collision,
                                                      hdr_irq_error_w1c_collision
+W1C of ERR_STATUS from −1 to +4 edges around a late  hdr_err_w1c_collision
+partner's PAIR_MISSED, each stream
+unmapped addresses idle and mid-frame: reads of      hdr_unmapped_access
+zero, writes that change nothing
 short line, long line, missing and early start of    hdr_short_line_hg, hdr_short_line_lg,
 frame, on each stream                                hdr_long_line_hg, hdr_long_line_lg,
                                                      hdr_missing_sof_hg, hdr_missing_sof_lg,
                                                      hdr_early_sof_hg, hdr_early_sof_lg
 illegal geometry and illegal R (0xFFFF, 0x100001),   hdr_illegal_geometry, hdr_illegal_ratio,
 with and without a joining partner                   hdr_dropped_pair_partner
+partner joining a dropped pair inside PAIR_WINDOW,   hdr_dropped_pair_joined
+illegal geometry, R and both
+absent from a pair with its frame still open, next   hdr_owed_pad_late_start
+start before the padding, also under an illegal R
+or geometry, each stream
+the same stream's next start joining a dropped pair  hdr_owed_pad_join
+before the padding, each stream
 frame start waiting for a context                    hdr_context_wait, hdr_small_frames
 reset in mid-traffic, an access in the first cycle   hdr_reset_mid_traffic,
 after reset                                          hdr_access_after_reset

@@ -262,6 +262,8 @@ class HdrPortModel:
         self.uncertain = []
         self.choice = 0
         self.clock = 0                  # last edge taken, on one time axis for every phase
+        self.clears = []                # timed W1C writes of ERR_STATUS in the running phase
+        self.raises = []                # (bits, earliest, latest) edges of error raises meanwhile
         self.reset_state()
 
     def reset_state(self):
@@ -272,6 +274,7 @@ class HdrPortModel:
         self.dropped = []               # illegal pairs still taking a partner
         self.row_done = {HG: [], LG: []}    # edge at which each ring row is complete, from reset
         self.slack = {HG: 0, LG: 0}         # how much later than modelled a stream may run
+        self.pulse_due = {HG: -1, LG: -1}   # latest edge of a frame end pulse a stream owes
         self.number = 0
         self.quiet = True
 
@@ -302,6 +305,35 @@ class HdrPortModel:
         self.quiet = True
         self.slack = {HG: 0, LG: 0}
 
+    # ERROR RAISES
+    def raise_error(self, bits, earliest, latest=INFINITE):
+        """Set ERR_STATUS bits at an edge known within a range, for the timed W1C writes"""
+        self.regs.error(bits)
+        if self.clears and bits:
+            self.raises.append((bits, earliest, latest))
+
+    def resolve_clears(self):
+        """A timed W1C write clears a bit unless an event sets it at the write's edge or later"""
+        for clear in sorted(self.clears, key=lambda c: c["edge"]):
+            edge = clear["edge"]
+            for pair in self.pairs + self.dropped:
+                if "waiting" in pair.side.values() and self.expiry(pair)[0] <= edge:
+                    raise ModelError("W1C of ERR_STATUS at edge %d near the window end of pair %d"
+                                     % (edge, pair.number))
+            for bit in range(16):
+                mask = 1 << bit
+                if not clear["data"] & mask or not self.regs.err_status & mask:
+                    continue
+                raises = [(low, high) for bits, low, high in self.raises if bits & mask]
+                if any(low >= edge for low, high in raises):
+                    continue
+                if any(high >= edge for low, high in raises):
+                    raise ModelError("W1C of ERR_STATUS bit %d at edge %d meets a raise between edges "
+                                     "%s" % (bit, edge, ", ".join("%d to %d" % r for r in raises)))
+                self.regs.err_status &= ~mask
+        self.clears = []
+        self.raises = []
+
     # PAIR WINDOWS
     def expiry(self, pair):
         """First edges at which a partner can no longer join, earliest and latest"""
@@ -320,9 +352,12 @@ class HdrPortModel:
 
     def absent(self, pair, stream):
         pair.side[stream] = "absent"
-        self.regs.error(err_bit(stream, "PAIR_MISSED"))
+        expiry = self.expiry(pair)
+        latest = expiry[1] + self.margin + self.slack[pair.opener] + 1
+        self.raise_error(err_bit(stream, "PAIR_MISSED"), expiry[0] - 1, latest)
         if not pair.legal:
             return
+        self.pulse_due[stream] = INFINITE
         frame = StreamFrame(pair.cfg)
         frame.end()
         frame.errors |= 1 << ERR["PAIR_MISSED"]
@@ -333,6 +368,7 @@ class HdrPortModel:
             ingress.owes_pad = frame
         else:
             ingress.mode = "drop"
+            self.pulse_due[stream] = latest + 1
             self.pad_rows(stream, frame, frame.padded_from)
 
     # INGRESS
@@ -352,7 +388,7 @@ class HdrPortModel:
                     ingress.mode = "frame" if ingress.frame is not None else "idle"
                 return
         if ingress.mode == "frame" and tuser:
-            self.line_error(stream, "EARLY_SOF")
+            self.line_error(stream, "EARLY_SOF", edge)
             self.end_frame(stream, edge)
             self.frame_done(stream)
         if ingress.mode == "idle":
@@ -368,12 +404,12 @@ class HdrPortModel:
         frame.col += count
         frame.last_beat = edge
         if tlast and frame.col < frame.width:
-            self.line_error(stream, "SHORT_LINE")
+            self.line_error(stream, "SHORT_LINE", edge)
             frame.flags[frame.row] = True
             self.next_row(stream, edge)
         elif frame.col == frame.width:
             if not tlast:
-                self.line_error(stream, "LONG_LINE")
+                self.line_error(stream, "LONG_LINE", edge)
                 frame.flags[frame.row] = True
                 self.next_row(stream, edge)
                 if ingress.mode != "drop":
@@ -389,10 +425,10 @@ class HdrPortModel:
         self.row_done[stream].extend(edge + (k + 1) * beats for k in range(rows))
         frame.end()
 
-    def line_error(self, stream, name):
+    def line_error(self, stream, name, edge):
         frame = self.ingress[stream].frame
         frame.errors |= 1 << ERR[name]
-        self.regs.error(err_bit(stream, name))
+        self.raise_error(err_bit(stream, name), edge + 1)
 
     def next_row(self, stream, edge):
         frame = self.ingress[stream].frame
@@ -413,6 +449,7 @@ class HdrPortModel:
             ingress.owes_pad = False
             ingress.mode = "drop"
             start = self.row_done[stream][-1] if self.row_done[stream] else frame.padded_from
+            self.pulse_due[stream] = max(start, frame.padded_from) + ING_LAT + 2
             self.pad_rows(stream, frame, max(start, frame.padded_from))
         self.emit_ready()
 
@@ -443,9 +480,9 @@ class HdrPortModel:
                                                        pair.grant_min + window, pair.grant_max + window))
             pair.side[stream] = "joined"
             if not pair.legal:
-                self.drop_frame(stream, pair)
+                self.drop_frame(stream, pair, request)
                 return False
-            self.start_frame(stream, pair, missing)
+            self.start_frame(stream, pair, missing, edge)
             return True
 
         # late partner
@@ -463,7 +500,13 @@ class HdrPortModel:
                                  % (stream.upper(), request, newest.number))
             if late < half:
                 ingress.mode = "drop"
-                self.regs.error(err_bit(stream, "PAIR_MISSED"))
+                # PAIR_MISSED shows in the cycle of the skip answer, the cycle after the request,
+                # so it is written at the edge that ends the request's cycle. An owed frame end
+                # pulse delays the answer by an amount the model does not know.
+                latest = request + self.slack[stream] + self.margin
+                if self.pulse_due[stream] >= request - 1:
+                    latest = INFINITE
+                self.raise_error(err_bit(stream, "PAIR_MISSED"), request, latest)
                 return False
 
         # open
@@ -477,7 +520,7 @@ class HdrPortModel:
             if not ratio_legal(cfg):
                 pair.drop_bits |= 1 << ERR["RATIO"]
             self.dropped.append(pair)
-            self.drop_frame(stream, pair)
+            self.drop_frame(stream, pair, request)
             return False
         if len(self.granted) >= 2:
             older = self.granted[-2]
@@ -486,7 +529,7 @@ class HdrPortModel:
                     pair.grant_max, older.close_max + 1)
         self.pairs.append(pair)
         self.granted.append(pair)
-        self.start_frame(stream, pair, missing)
+        self.start_frame(stream, pair, missing, edge)
         return True
 
     def snapshot(self, edge):
@@ -507,16 +550,16 @@ class HdrPortModel:
                 return cfg
         return regs.snapshot()
 
-    def drop_frame(self, stream, pair):
+    def drop_frame(self, stream, pair, request):
         self.ingress[stream].mode = "drop"
-        self.regs.error(pair.drop_bits << ERR_SHIFT[stream])
+        self.raise_error(pair.drop_bits << ERR_SHIFT[stream], request + 1)
 
-    def start_frame(self, stream, pair, missing):
+    def start_frame(self, stream, pair, missing, edge):
         ingress = self.ingress[stream]
         frame = StreamFrame(pair.cfg, missing)
         if missing:
             frame.errors |= 1 << ERR["MISSING_SOF"]
-            self.regs.error(err_bit(stream, "MISSING_SOF"))
+            self.raise_error(err_bit(stream, "MISSING_SOF"), edge + 1)
         pair.frames[stream] = frame
         ingress.frame = frame
         ingress.pair = pair
@@ -554,7 +597,7 @@ class HdrPortModel:
     def end_silent(self, stream, edge):
         frame = self.ingress[stream].frame
         frame.errors |= 1 << ERR["SILENT"]
-        self.regs.error(err_bit(stream, "SILENT"))
+        self.raise_error(err_bit(stream, "SILENT"), (frame.last_beat or 0) + 1)
         self.end_frame(stream, edge)
         self.frame_done(stream)
         self.ingress[stream].mode = "drop"
@@ -1027,12 +1070,15 @@ def run_phase(model, control, lanes, reads, armed):
 def stream_phase(model, lanes, start, armed):
     holds = {}
     timed = []
+    clears = []
     for event in armed:
         _, name, count, offset, kind, addr, data, _ = event
         if name == "present" and offset < 1:
             holds[count] = max(holds.get(count, 0), 1 - offset)
         if kind == "W" and (addr & 0xFFC) not in W1C_REGISTERS:
             timed.append((name, count, offset, addr, data))
+        elif kind == "W" and (addr & 0xFFC) == REG["ERR_STATUS"]:
+            clears.append((count, offset, data))
 
     times = {s: lane_times(lanes[s], holds if s == HG else {}, start) for s in STREAMS}
     model.timed = []
@@ -1041,6 +1087,10 @@ def stream_phase(model, lanes, start, armed):
             raise ModelError("timed write on HG beat %d of a phase with %d" % (count, len(times[HG])))
         model.timed.append({"edge": times[HG][count] + offset, "beat": count, "addr": addr,
                             "data": data, "applied": False})
+    for count, offset, data in clears:
+        if count >= len(times[HG]):
+            raise ModelError("timed write on HG beat %d of a phase with %d" % (count, len(times[HG])))
+        model.clears.append({"edge": times[HG][count] + offset, "data": data})
 
     # Beats in edge order, HG ahead of LG in a shared cycle and writes after both. A held
     # stream is delayed from that beat on, with the writes timed on its later beats.
@@ -1078,6 +1128,8 @@ def stream_phase(model, lanes, start, armed):
         model.beat(stream, edge, pixels, tuser, tlast)
         model.clock = max(model.clock, edge)
         position[stream] += 1
+    model.settle(max(c["edge"] for c in model.clears) if model.clears else 0)
+    model.resolve_clears()
     model.timed = []
 
 
