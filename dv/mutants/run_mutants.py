@@ -167,7 +167,8 @@ def main():
     parser.add_argument("--units", default=os.path.join(HERE, "enabled_units.txt"),
                         help="file naming the units whose mutants run")
     parser.add_argument("--sim", default=None, help="simulator recipe (the runner's default when left out)")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                        help="rows run at once, or with --sweep, tests run at once")
     parser.add_argument("--sweep", action="store_true",
                         help="run each mutant against the whole CI list and name every test that kills it")
     parser.add_argument("--tests", action="append", default=[], metavar="PATTERN",
@@ -184,7 +185,7 @@ def main():
         rows = [row for row in rows if row["id"] in args.ids]
     os.makedirs(WORK, exist_ok=True)
     if args.sweep:
-        return sweep(rows, args.tests, args.sim, os.cpu_count() or 2)
+        return sweep(rows, args.tests, args.sim, args.jobs)
 
     waivers = read_waivers(os.path.join(HERE, "waivers.tsv"))
     if len(waivers) > 2 or not all(reason.strip() for reason in waivers.values()):

@@ -2,6 +2,6 @@
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
 
-# The wider reset constant is all zeros, as is the original.
-exec python3 tools/mutant_equiv.py M61 --top stn_hdr_motion --extra rtl/units/stn_hdr_motion_box.v \
-  --extra rtl/units/stn_hdr_motion.v
+# The wider reset constant is all zeros, as is the original. The synthesis-based check ran out of
+# its budget on stn_hdr_motion, so the open equivalence passes prove this row.
+exec bash dv/mutants/equiv/stn_hdr_motion_equiv.sh M61

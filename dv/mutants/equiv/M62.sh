@@ -2,6 +2,6 @@
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
 
-# Equal sums give a zero difference down either branch.
-exec python3 tools/mutant_equiv.py M62 --top stn_hdr_motion --extra rtl/units/stn_hdr_motion_box.v \
-  --extra rtl/units/stn_hdr_motion.v
+# Equal sums give a zero difference down either branch. The synthesis-based check ran out of its
+# budget on stn_hdr_motion, so the open equivalence passes prove this row.
+exec bash dv/mutants/equiv/stn_hdr_motion_equiv.sh M62
