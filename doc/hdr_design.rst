@@ -433,9 +433,11 @@ The implementation settles these details of the timings above:
   it.
 - A request that meets a window already past a lowered PAIR_WINDOW is decided
   in the cycle after the expiry.
-- The opening answer waits for a frame end that an opening stream owes, and
-  n = 0 is then the cycle of the delayed answer. A joining stream that owes a
-  frame end gets its answer after the pulse, without delaying the pair.
+- An opening stream never owes a frame end. A stream that owes one still has
+  its previous frame open, which holds the other stream to at most three rows
+  of the newest pair (see Row flow), so its request is a late partner. A
+  joining stream that owes a frame end gets its answer after the pulse,
+  without delaying the pair.
 - A legal pair is granted in cycle max(t + 3, c + 2), where c is the cycle of
   the ``out_frame_done`` that frees the next context.
 - A silence count that reaches PAIR_WINDOW in cycle c gives the

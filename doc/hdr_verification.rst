@@ -61,6 +61,11 @@ The format is that of the demosaic, except as follows.
 - ``PRES`` and ``ACC`` count beats of the HG stream. A write timed on them is
   placed ahead of the sync point of its phase, so it is armed before the
   phase's first beat.
+- Every ``W``, ``R`` and ``T`` line ends with the ``pslverr`` its access must
+  answer, 1 for an address outside the register map (HDR merge block
+  interface, section Registers). A ``W`` line then always gives its byte
+  strobes. The testbench fails an access that answers otherwise, and a line
+  without this word.
 - Expected beats in expect.txt are 16P bits wide.
 - model_frames.npz holds per pair both inputs with their row flags, the
   output, wm and wsat, the context, the sides (joined or absent), the
@@ -152,6 +157,8 @@ stn_hdr_regs_chk     a_ack_req, a_ack_pulse,         frame-start handshake per s
                      a_no_ack_owed_end               of it, no answer while a frame end is owed
 \                    a_late_skip                     a skip only for the absent stream of the
                                                      newest pair before H/2 rows of the other
+\                    a_opener_owes_none              no pair opened by a stream that owes a frame
+                                                     end
 \                    a_silent_end                    a silence frame end only after PAIR_WINDOW
                                                      counted clocks
 \                    a_row_after_grant               no row of a stream enters its ring before its

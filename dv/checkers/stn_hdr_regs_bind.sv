@@ -5,6 +5,6 @@ bind stn_hdr_regs stn_hdr_regs_chk #(
 ) u_regs_chk (
     .*,
     .pair_members    (u_pair.members_q),
-    .pair_owes       (u_pair.owes),
+    .pair_owes       ({u_pair.u_lg.owe_q, u_pair.u_hg.owe_q}),
     .pair_silent_fire({u_pair.u_lg.silent_fire, u_pair.u_hg.silent_fire})
 );

@@ -41,6 +41,7 @@ module stn_hdr_regs_chk #(
     pair_owes,
     pair_expire,
     pair_silent_fire,
+    snap_take,
     out_frame_done,
     out_done_ctx,
     irq_event,
@@ -93,6 +94,7 @@ module stn_hdr_regs_chk #(
     input wire [1:0] pair_owes;
     input wire [1:0] pair_expire;
     input wire [1:0] pair_silent_fire;
+    input wire snap_take;
     input wire out_frame_done;
     input wire out_done_ctx;
     input wire [1:0] irq_event;
@@ -311,6 +313,11 @@ module stn_hdr_regs_chk #(
                 window_q && (window_member_q != g) && req[g] && (count_q == {1'b0, pair_window_q}));
         end
     endgenerate
+
+    // The pair logic has no wait for a frame end owed by an opening stream.
+    a_opener_owes_none :
+    assert property (@(posedge clk) disable iff (!rst_n) snap_take |=> (pair_members & pair_owes) == 2'b00)
+    else $error("a stream opened a pair while it owed a frame end");
 
     // CONTEXTS
     a_turn :

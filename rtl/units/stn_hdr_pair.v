@@ -105,14 +105,12 @@ module stn_hdr_pair (
     // REQUESTS
     wire [1:0] req = {ing_lg_sof_req, ing_hg_sof_req};
     wire [1:0] ack = {regs_lg_sof_ack, regs_hg_sof_ack};
-    wire [1:0] owes;
     wire [HEIGHT_W-1:0] rows_hg;
     wire [HEIGHT_W-1:0] rows_lg;
 
     reg [1:0] pstate;
     reg [1:0] decided_q;  // request classified, answer not yet given
     reg [1:0] members_q;
-    reg [1:0] openers_q;
     reg drop_q;
     reg [1:0] reason_q;  // {ratio, geometry} of a dropped pair
     reg pair_ctx_q;
@@ -138,10 +136,13 @@ module stn_hdr_pair (
 
     // ANSWERS
     wire [1:0] members_all = members_q | joining;
-    wire opener_owes = |(owes & openers_q);
     wire snap_legal = !snap_config_err && !snap_ratio_err;
-    wire drop_fire = (pstate == P_CHECK) && !snap_legal && !opener_owes;
-    wire grant_fire = (pstate == P_CTX) && !ctx_open_q[next_ctx_q] && !opener_owes;
+
+    // The opening answer never waits for a padded frame. A stream that owes one
+    // still has its previous frame open, which holds the other stream to at
+    // most three rows of the newest pair, so its request is a late partner.
+    wire drop_fire = (pstate == P_CHECK) && !snap_legal;
+    wire grant_fire = (pstate == P_CTX) && !ctx_open_q[next_ctx_q];
     wire open_fire = drop_fire || grant_fire;
     wire window_join = (pstate == P_WINDOW) && (joining != 2'b00);
     wire expire_fire = (pstate == P_WINDOW) && (joining == 2'b00) && (count_q >= pair_window);
@@ -168,7 +169,6 @@ module stn_hdr_pair (
             pstate     <= P_IDLE;
             decided_q  <= 2'b00;
             members_q  <= 2'b00;
-            openers_q  <= 2'b00;
             drop_q     <= 1'b0;
             reason_q   <= 2'b00;
             pair_ctx_q <= 1'b0;
@@ -181,7 +181,6 @@ module stn_hdr_pair (
                     if (opening != 2'b00) begin
                         pstate    <= P_CHECK;
                         members_q <= opening;
-                        openers_q <= opening;
                     end
                 end
 
@@ -189,7 +188,7 @@ module stn_hdr_pair (
                     members_q <= members_all;
                     if (snap_legal) begin
                         pstate <= P_CTX;
-                    end else if (drop_fire) begin
+                    end else begin
                         pstate   <= (members_all == 2'b11) ? P_IDLE : P_WINDOW;
                         drop_q   <= 1'b1;
                         reason_q <= {snap_ratio_err, snap_config_err};
@@ -269,7 +268,6 @@ module stn_hdr_pair (
         .ing_eol          (ing_hg_eol),
         .ing_eof          (ing_hg_eof),
         .other_held       (lg_held),
-        .stream_owes      (owes[HG]),
         .stream_rows      (rows_hg),
         .stream_err       (pair_hg_err),
         .stream_silent_ctx(pair_hg_silent_ctx)
@@ -301,7 +299,6 @@ module stn_hdr_pair (
         .ing_eol          (ing_lg_eol),
         .ing_eof          (ing_lg_eof),
         .other_held       (hg_held),
-        .stream_owes      (owes[LG]),
         .stream_rows      (rows_lg),
         .stream_err       (pair_lg_err),
         .stream_silent_ctx(pair_lg_silent_ctx)

@@ -25,7 +25,6 @@ module stn_hdr_pair_stream (
     ing_eol,
     ing_eof,
     other_held,
-    stream_owes,
     stream_rows,
     stream_err,
     stream_silent_ctx
@@ -68,7 +67,6 @@ module stn_hdr_pair_stream (
     input wire ing_eol;
     input wire ing_eof;
     input wire other_held;  // the other stream holds a beat its ring refuses
-    output wire stream_owes;
     output reg [HEIGHT_W-1:0] stream_rows;  // rows written into the newest pair
     output wire [3:0] stream_err;
     output wire stream_silent_ctx;
@@ -111,8 +109,6 @@ module stn_hdr_pair_stream (
     wire grant_take = ack_fire && !pend_drop && !pend_skip;
     wire open_push = grant_take || pad_fire;
     wire push_ctx = grant_take ? pend_ctx : owed_ctx;
-
-    assign stream_owes = owe_q;
 
     // ANSWERS AND FRAME ENDS
     always @(posedge clk or negedge rst_n) begin
