@@ -97,6 +97,14 @@ class HdrRegisters:
         self.flagged = 0
 
     @staticmethod
+    def mapped(addr):
+        addr &= 0xFFC
+        table = any(TABLE_BASE[key] <= addr < TABLE_BASE[key] + 4 * TABLE_SIZE[key] for key in TABLE_KEYS)
+        return table or addr in STATUS_REGISTERS or addr in (
+            REG["ID"], REG["CTRL"], REG["GEOMETRY"], REG["BLACK_HG"], REG["BLACK_LG"], REG["RATIO"],
+            REG["CLIP"], REG["PAIR_WINDOW"], REG["IRQ_ENABLE"])
+
+    @staticmethod
     def mask(addr):
         if addr == REG["CTRL"]:
             return 0x7
@@ -1192,8 +1200,9 @@ def control_lines(scenario, reads, masks):
     def flush():
         nonlocal read_index
         count = sum(1 for e in chunk if e[0] == "R")
-        lines.extend(stim_lines(chunk, reads[read_index:read_index + count],
-                                masks[read_index:read_index + count], digits))
+        body = stim_lines(chunk, reads[read_index:read_index + count],
+                          masks[read_index:read_index + count], digits)
+        lines.extend(with_slverr(line) for line in body)
         read_index += count
         chunk.clear()
 
@@ -1205,6 +1214,19 @@ def control_lines(scenario, reads, masks):
             chunk.append(event)
     flush()
     return lines
+
+
+def with_slverr(line):
+    """W, R and T lines end with the pslverr of the access, 1 for an unmapped address. A W line
+    then always carries its byte strobes."""
+    words = line.split()
+    if words[0] not in ("W", "R", "T"):
+        return line
+    if words[0] == "W" and len(words) == 3:
+        words.append("f")
+    addr = words[5] if words[0] == "T" else words[1]
+    words.append("0" if HdrRegisters.mapped(int(addr, 16)) else "1")
+    return " ".join(words)
 
 
 def lane_lines(scenario):

@@ -437,6 +437,9 @@ task automatic timed_run(timed_t access, longint start);
                    access.line, access.addr, start + 2, apb_busy ? "bus busy" : "event seen too late"));
   end else begin
     apb_access(access.write, access.addr, access.data, seen);
+`ifdef STN_TB_SLVERR_WORD
+    check_slverr(stim_lines[access.line-1], access.line, access.addr);
+`endif
     if (apb_done_edge != start + 2)
       fail($sformatf("stim.txt line %0d: timed access completed at edge %0d, planned %0d",
                      access.line, apb_done_edge, start + 2));
@@ -780,6 +783,9 @@ task automatic run_stimulus(string path);
         if (word_count(line) > 3) void'($sscanf(line, "%s %h %h %h", command, address, value, strobe));
         else void'($sscanf(line, "%s %h %h", command, address, value));
         apb_access_strobed(1'b1, address[11:0], value, strobe, seen);
+`ifdef STN_TB_SLVERR_WORD
+        check_slverr(line, line_number, address[11:0]);
+`endif
       end
       "R": begin
         void'($sscanf(line, "%s %h %h %h", command, address, expected, mask));
@@ -787,6 +793,9 @@ task automatic run_stimulus(string path);
         if ((seen & mask) !== expected)
           fail($sformatf("stim.txt line %0d: register %03h read %08h, expected %08h under mask %08h",
                          line_number, address[11:0], seen, expected, mask));
+`ifdef STN_TB_SLVERR_WORD
+        check_slverr(line, line_number, address[11:0]);
+`endif
       end
       "I": begin
         void'($sscanf(line, "%s %d", command, count));

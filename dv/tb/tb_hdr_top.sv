@@ -94,7 +94,9 @@ module tb_hdr_top #(
   );
 
   `define STN_TB_EXTRA_COMMANDS
+  `define STN_TB_SLVERR_WORD
   `include "stn_tb_common.svh"
+  `undef STN_TB_SLVERR_WORD
   `undef STN_TB_EXTRA_COMMANDS
 
   // SOURCE STATE
@@ -161,6 +163,46 @@ module tb_hdr_top #(
     if (problem != "")
       fail($sformatf("background read of %03h at edge %0d: %08h, %s", addr, cycle, value, problem));
   endfunction
+
+  // PSLVERR OF REGISTER ACCESSES
+  // W, R and T lines end with the pslverr the case expects, from the register map.
+  function automatic bit blank_char(byte c);
+    return c == " " || c == "\t" || c == "\n" || c == "\r";
+  endfunction
+
+  task automatic check_slverr(input string line, input int line_number, input logic [11:0] addr);
+    string command;
+    string event_name;
+    string kind = "";
+    int count;
+    int offset;
+    int words = 5;
+    int stop = line.len() - 1;
+    int first;
+    string flag = "";
+    string access_name = "read";
+    bit expected;
+    void'($sscanf(line, "%s", command));
+    if (command == "T" && $sscanf(line, "%s %s %d %d %s", command, event_name, count, offset, kind) == 5)
+      words = kind == "W" ? 8 : 9;
+    else kind = command;
+    if (kind == "W") access_name = "write";
+
+    // last word of the line
+    while (stop >= 0 && blank_char(line[stop])) stop--;
+    first = stop;
+    while (first > 0 && !blank_char(line[first-1])) first--;
+    if (stop >= 0) flag = line.substr(first, stop);
+
+    if (word_count(line) != words || (flag != "0" && flag != "1")) begin
+      fail($sformatf("stim.txt line %0d: no pslverr expectation on this access", line_number));
+    end else begin
+      expected = flag == "1";
+      if (last_slverr !== expected)
+        fail($sformatf("stim.txt line %0d: %s of %03h answered pslverr %0b, expected %0b", line_number,
+                       access_name, addr, last_slverr, expected));
+    end
+  endtask
 
   task automatic end_of_test();
     waiting = 1;
