@@ -16,6 +16,11 @@ export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_64x256.lib \
                          $(LIB_DIR)/fakeram7_2048x39.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+# stn_top's reference band places 24 macros in a tight group, and global routing found
+# too few tracks between them, so they keep a wider halo for the wires that cross.
+ifeq ($(STN_LAYOUT_DESIGN),stn_top)
+export MACRO_PLACE_HALO = 5 5
+endif
 
 # CORNERS
 # The fakeram models have one corner only, so both corners read the same macro timing.
