@@ -186,25 +186,29 @@ the routed layout:
 
 | Layout | Corner | Setup slack | Hold slack | Cells (without fill) | Cell area | Macros | Router DRC | Unrouted nets | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| units (sign-off) | WC | +400.3 ps | +40.8 ps | 521,426 | 227,627 µm² | 57 | 0 | 0 | `make pnr` |
-| units (sign-off) | BC | +1,507.0 ps | +15.5 ps | | | | | | `make pnr` |
+| units (sign-off) | WC | +639.4 ps | +51.1 ps | 542,264 | 228,274 µm² | 57 | 0 | 0 | `make pnr` |
+| units (sign-off) | BC | +1,366.0 ps | +11.0 ps | | | | | | `make pnr` |
 | default (flat), earlier RTL | WC | +419.9 ps | +52.4 ps | 519,477 | 226,139 µm² | 57 | 0 | 0 | `make pnr PNR_LAYOUT=default` |
 | default (flat), earlier RTL | BC | +1,383.0 ps | +13.4 ps | | | | | | `make pnr PNR_LAYOUT=default` |
 
 `units` is the sign-off layout, and the flat `default` layout is kept for comparison only: it ran
 on the RTL before the spatial filter was split and was not repeated. The sign-off run was one call
-of `make pnr` from an empty build folder on the release RTL (commit fdd1a7d, whose `stn_top`
-sources are unchanged since). It took 31 minutes on 8 cores, 13.9 of them in the layout flow, and
-every one of its 587 data ports has a minimum and a maximum delay. The same call ran every check
-below.
+of `make pnr` from an empty build folder on the RTL of commit cf574d9, where the shared ingress
+got the two pairing controls of the HDR merge, tied low in `stn_top` (its sources are unchanged
+since). It took 25 minutes on 8 cores, 15.6 of them in the layout flow, and every one of its 587
+data ports has a minimum and a maximum delay. The same call ran every check below. A first call
+on this RTL with the earlier macro halo of 2 µm stopped in global routing, short of tracks across
+the reference band's macros, and the halo is now 5 µm for `stn_top`. The release layout before
+the ingress change (commit fdd1a7d) had +400.3 ps and +40.8 ps at WC and +1,507.0 ps and +15.5 ps
+at BC, on 521,426 cells.
 
 | Sign-off check | Result | Measured by |
 |---|---|---|
-| Routed `units` netlist against its synthesized netlist | proved (26 s) | `make pnr` (pnr-lec-routed) |
-| Synthesized `units` netlist against the RTL, module by module | every job proved (exit 0): the 25 variants of the spatial filter's tap (2 to 9 s each), its normalization (9 s), its lane with taps and normalization as boxes (20 s), stn_snr with its lanes as boxes (7 s), the 4 lane variants of stn_tnr (26 to 29 s) and stn_tnr with its lanes as boxes (5 s), stn_regs (13 s), stn_ingress (2 s), stn_band (59 s), stn_me (48 s), stn_wr (18 s), stn_refrd (3 s) and the logic around the units (1 s) | `make pnr` (pnr-lec-rtl) |
+| Routed `units` netlist against its synthesized netlist | proved (24 s) | `make pnr` (pnr-lec-routed) |
+| Synthesized `units` netlist against the RTL, module by module | every job proved (exit 0): the 25 variants of the spatial filter's tap (2 to 8 s each), its normalization (6 s), its lane with taps and normalization as boxes (14 s), stn_snr with its lanes as boxes (7 s), the 4 lane variants of stn_tnr (21 to 22 s) and stn_tnr with its lanes as boxes (4 s), stn_regs (11 s), stn_ingress (2 s), stn_band (48 s), stn_me (30 s), stn_wr (14 s), stn_refrd (2 s) and the logic around the units (1 s) | `make pnr` (pnr-lec-rtl) |
 | smoke_small on the routed `units` netlist | passed | `make pnr` (pnr-gls) |
 | Control outputs known from the first cycle after reset, started from X, on the routed netlist | passed, 2,349 cycles checked, none unknown | `make pnr` (pnr-gls) |
-| smoke_small and the X-start check on the flat netlist of `make synth` | passed, 2,349 cycles checked, none unknown | `make gls`, `make xstart` |
+| smoke_small and the X-start check on the flat netlist of `make synth`, release RTL before the ingress change | passed, 2,349 cycles checked, none unknown | `make gls`, `make xstart` |
 | Routed `default` netlist against its synthesized netlist, earlier RTL | proved (37 s) | `make pnr-lec-routed PNR_LAYOUT=default` |
 
 `make synth` reports 370,910 cells (81,673 registers), 57 fakeram macros and 214,958 µm² for the
@@ -214,9 +218,11 @@ product of a spatial filter lane (`u_snr.g_pixel[0].u_lane.u_norm`, from the del
 registered SAD hit of stn_regs into FRAME_COUNT (`sad_hit_q` to `frame_count_q`). The mean-SAD
 sum, which met that estimate by 11 ps before its input was registered, is no longer among the 400
 worst endpoints. The estimate varies from run to run (between 11 and 318 ps over the earlier
-runs of this release), because the tool builds adders only as fast as the clock needs. The
-synthesis inside `make pnr`, with the units and the spatial filter's pieces kept whole, reports
-387,577 cells and a worst slack of +371 ps. The spatial filter is most of the area (157
+runs of this release), because the tool builds adders only as fast as the clock needs. These
+`make synth` figures are of the release RTL before the ingress change. The synthesis inside
+`make pnr` on the current RTL, with the units and the spatial filter's pieces kept whole, reports
+387,436 cells (82,309 registers) and a worst slack of +345 ps, on the write address of stn_wr's
+packer, with the layout estimate met by 749 ps. The spatial filter is most of the area (157
 multipliers per pixel, 628 per clock).
 
 `make test` runs both model self-tests (203 and 93 checks), then 101 tests: 42 top-level
@@ -274,6 +280,26 @@ Before the rings packed whole beats into 256-bit words, the same run gave 442,87
 registers), 96 macros and 335,403 µm², of which 264,181 µm² were macros, and +396 ps. The
 synthesis inside `make pnr-dm`, with the units and their pieces kept whole, reports 477,873 cells
 and a worst slack of +326 ps.
+
+### HDR merge (stn_hdr_top)
+
+| Target | Requirement | Result | Measured by |
+|---|---|---|---|
+| Neither input `tready` drops after reset and the output carries 4 px/clk, 3840 x 64 pairs back to back with no blanking, downstream always ready, one skew per run (LG late by 431, 818 and 528 clocks, HG late by 854, 856 and 800) | never drops, 4 px/clk | 0 cycles low on either input, 737,280 pixels in 184,320 clocks with no idle clock | `make test` (hdr_throughput_target, _lg2, _lg3, _hg1, _hg2, _hg3) |
+| Every output of a static noiseless ramp over the full range, LG made with the exact ratio, R programmed to the nearest register value | within R/2 + 1 DN | max 8.000 DN at R = 16 (limit 9), 2.000 at R = 4 (3), 3.129 at R = 5.3 (3.65) | `make test` (hdr_linearity_target) |
+| Output standard deviation on static flat patches at eight levels, read and shot noise on each stream, noise table from the same sensor model | ≤ 1.1 σ_HG below the knee, ≤ 1.1 R·σ_LG where HG clips, ≤ 1% of pixels with wm < 1/2 | 0.969 to 1.025 σ_HG, 0.986 to 1.010 R·σ_LG, 0.107% | `make test` (hdr_noise_target) |
+| Pixels of the moving region within 4σ of the LG-time scene, a bar 8 pixels wide and 64 rows tall that clips HG, moved 8 pixels between the captures | ≥ 95% with motion weighting, < 80% without | 100.00% and 70.37% of 1,728 pixels | `make test` (hdr_motion_target) |
+| Error of the 16-bit output against the floating-point model, static scenes, and motion scenes given the bit-exact wm | MAE ≤ 0.5 DN, max ≤ 2 DN | MAE 0.008 DN, max 0.722 DN over 45,056 pixels | `make test` (hdr_accuracy_target) |
+| Line delay in unstalled flow, 256-pixel rows, from the last beat of input row r of the later stream | 3 rows plus the specified pipeline latency | 3·W/P + 40 clocks at P = 4 and at P = 2 (38 clocks of pipeline and the joining stream's 2-clock frame start wait) | `make test` (hdr_line_delay, hdr_line_delay_ppc2) |
+
+`make synth-hdr` reports 103,406 cells (21,847 registers), 20 fakeram7_256x256 macros and
+70,951 µm² for the default build, with a worst slack of +523 ps on fan-out wire loads before
+repair, on the reciprocal of a motion quad into its ratio cell (`u_motion.g_quad[1].u_recip.rcp`
+into `u_ratio.high_s1`). The synthesis tool's layout estimate is met by 740 ps on the same path.
+Before every gain and blend product got its own kept copy of its operand, the same run met the
+layout estimate by only 3 ps, on the gain ratio's fan-out to the motion unit's products. The
+HDR merge has not been laid out, and no netlist of it has been proved against its RTL; both
+follow in a later release, as do its formal proofs.
 
 ## Release status
 
