@@ -74,7 +74,8 @@ Setting                     Value
 Floorplan                   45% core utilization, aspect ratio 1, 2 µm core margin
 Placement density           0.60
 Macros                      fakeram7_256x256, fakeram7_2048x39, fakeram7_64x256
-                            (LEF and Liberty added to the platform's), 2 µm halo
+                            (LEF and Liberty added to the platform's), 2 µm halo,
+                            5 µm for stn_top
 Corners                     WC (SS, 0.63 V, 100 °C) and BC (FF, 0.77 V, 25 °C),
                             both timed and repaired at every stage
 =========================== ====================================================
@@ -142,25 +143,29 @@ routed layout, in ps. Measured by ``make pnr`` (``PNR_LAYOUT=units``) and
 ======================== ============================= =============================
 Figure                   units (sign-off)              default (flat)
 ======================== ============================= =============================
-Cells, without fill      521,426                       519,477
-Hold buffers             62,850                        66,005
+Cells, without fill      542,264                       519,477
+Hold buffers             66,471                        66,005
 Macros                   57                            57
-Cell area                227,627 µm² (macros 159,152)  226,139 µm² (macros 159,152)
-Die                      490,557 µm²                   486,388 µm²
-Utilization              47.0%                         47.1%
+Cell area                228,274 µm² (macros 159,152)  226,139 µm² (macros 159,152)
+Die                      490,564 µm²                   486,388 µm²
+Utilization              47.1%                         47.1%
 Router DRC violations    0                             0
-Unrouted nets            0 of 547,751                  0 of 527,586
+Unrouted nets            0 of 547,697                  0 of 527,586
 Data ports with min and  587 of 587                    587 of 587
 max delays
-WC setup, hold slack     +400.3, +40.8                 +419.9, +52.4
-BC setup, hold slack     +1,507.0, +15.5               +1,383.0, +13.4
+WC setup, hold slack     +639.4, +51.1                 +419.9, +52.4
+BC setup, hold slack     +1,366.0, +11.0               +1,383.0, +13.4
 Failing endpoints        0                             0
-Flow time                13.9 min                      16.8 min
+Flow time                15.6 min                      16.8 min
 ======================== ============================= =============================
 
 The ``units`` layout ran once through ``make pnr`` from an empty build
-folder on the release RTL, and the report check and every sign-off check
-passed in that run. An earlier ``units`` layout of the same spatial filter
+folder on the RTL with the ingress's two pairing controls (commit cf574d9),
+and the report check and every sign-off check passed in that run. The first
+call on that RTL, with a 2 µm halo, stopped in global routing: 5,153 nets
+had to cross a group of the reference band's macros over 4,048 tracks. With
+the 5 µm halo the route closed. The release layout before the ingress change
+had 521,426 cells and +400.3 and +40.8 ps at WC, +1,507.0 and +15.5 ps at BC. An earlier ``units`` layout of the same spatial filter
 split, before the ingress took its geometry port, gave +359.9 and +49.4 ps at
 WC and +1,370.0 and +11.5 ps at BC.
 
