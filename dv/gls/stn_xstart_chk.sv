@@ -1,32 +1,25 @@
-module stn_xstart_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic s_axis_tready,
-    input logic m_axis_tvalid,
-    input logic m_axis_tuser,
-    input logic m_axis_tlast,
-    input logic pready,
-    input logic pslverr,
-    input logic m_axi_arvalid,
-    input logic m_axi_rready,
-    input logic m_axi_awvalid,
-    input logic m_axi_wvalid,
-    input logic m_axi_wlast,
-    input logic m_axi_bready,
-    input logic irq_frame_done,
-    input logic irq_error
+module stn_xstart_chk #(
+    parameter int    COUNT = 8,
+    parameter string NAMES = ""  // control names, bit 0 first, separated by spaces
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [COUNT-1:0] controls
 );
 
-  localparam int COUNT = 14;
-  localparam string NAMES[COUNT] = '{
-      "s_axis_tready", "m_axis_tvalid", "m_axis_tuser", "m_axis_tlast", "pready", "pslverr",
-      "m_axi_arvalid", "m_axi_rready", "m_axi_awvalid", "m_axi_wvalid", "m_axi_wlast",
-      "m_axi_bready", "irq_frame_done", "irq_error"};
-
-  wire [COUNT-1:0] controls = {
-      irq_error, irq_frame_done, m_axi_bready, m_axi_wlast, m_axi_wvalid, m_axi_awvalid,
-      m_axi_rready, m_axi_arvalid, pslverr, pready, m_axis_tlast, m_axis_tuser, m_axis_tvalid,
-      s_axis_tready};
+  // Name of control i, for the messages
+  function automatic string name_of(int index);
+    int word = 0;
+    int first = 0;
+    for (int c = 0; c <= NAMES.len(); c++) begin
+      if (c == NAMES.len() || NAMES[c] == " ") begin
+        if (word == index) return NAMES.substr(first, c - 1);
+        word++;
+        first = c + 1;
+      end
+    end
+    return $sformatf("control %0d", index);
+  endfunction
 
   // RESET WINDOW
   // Checking starts at the first rising edge after the first reset has been released and
@@ -61,7 +54,7 @@ module stn_xstart_chk (
     a_known : assert property (@(posedge clk) released |-> !$isunknown(controls[i]))
     else begin
       unknown++;
-      $error("X start: %s is %b", NAMES[i], $sampled(controls[i]));
+      $error("X start: %s is %b", name_of(i), $sampled(controls[i]));
     end
   end
 
