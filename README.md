@@ -292,8 +292,8 @@ and a worst slack of +326 ps.
 | Error of the 16-bit output against the floating-point model, static scenes, and motion scenes given the bit-exact wm | MAE ≤ 0.5 DN, max ≤ 2 DN | MAE 0.008 DN, max 0.722 DN over 45,056 pixels | `make test` (hdr_accuracy_target) |
 | Line delay in unstalled flow, 256-pixel rows, from the last beat of input row r of the later stream | 3 rows plus the specified pipeline latency | 3·W/P + 40 clocks at P = 4 and at P = 2 (38 clocks of pipeline and the joining stream's 2-clock frame start wait) | `make test` (hdr_line_delay, hdr_line_delay_ppc2) |
 
-`make synth-hdr` reports 103,406 cells (21,847 registers), 20 fakeram7_256x256 macros and
-70,951 µm² for the default build, with a worst slack of +523 ps on fan-out wire loads before
+`make synth-hdr` reports 103,532 cells (21,844 registers), 20 fakeram7_256x256 macros and
+70,941 µm² for the default build, with a worst slack of +507 ps on fan-out wire loads before
 repair, on the reciprocal of a motion quad into its ratio cell (`u_motion.g_quad[1].u_recip.rcp`
 into `u_ratio.high_s1`). The synthesis tool's layout estimate is met by 740 ps on the same path.
 Before every gain and blend product got its own kept copy of its operand, the same run met the
