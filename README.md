@@ -303,14 +303,23 @@ follow in a later release, as do its formal proofs.
 
 ## Release status
 
-Release 1.0 of `stn_top` is declared. In the one sign-off call of `make pnr` above, layout,
-routing, timing at both corners, port delays, the proof of the routed netlist against its
-synthesized netlist, the module-by-module proof of that netlist against the RTL, the gate-level
-test and the X-start check all pass, every feature of the requirements is built, and no known
+Release 1.0 of `stn_top` is declared. The shared ingress has since taken the two pairing controls
+of the HDR merge, tied low in `stn_top`, and the sign-off call of `make pnr` above ran again on
+that RTL: layout, routing, timing at both corners, port delays, the proof of the routed netlist
+against its synthesized netlist, the module-by-module proof of that netlist against the RTL, the
+gate-level test and the X-start check all pass, and its tests pass in `make test`.
+
+Release 1.0 of the demosaic `stn_dm_top` is declared. Its row rings pack whole beats into RAM
+words (62 macros, every ring at least 60% used), its output FIFO is one cell, the saturated-edge
+case meets the CPSNR target, its context handling, credit FIFO and ring ownership are proved by
+`make formal`, its 30 mutant rows are each caught by a test or proved equivalent, and in the one
+sign-off call of `make pnr-dm` above the layout, both corners, port delays, every proof, the
+gate-level test and the X-start check pass. Every feature of its plan is built, and no known
 issue below is a data corruption or a hang.
 
-The demosaic `stn_dm_top` is complete in RTL and meets its targets in simulation, but it has no
-layout, equivalence proof or formal proof yet, so it is not part of the release.
+The HDR merge `stn_hdr_top` is complete in RTL and meets its targets in simulation, with its 16
+mutant rows caught or proved equivalent. It has no layout, netlist equivalence proof or formal
+proof yet, so it is not part of the release.
 
 ## Known issues
 
@@ -320,7 +329,8 @@ layout, equivalence proof or formal proof yet, so it is not part of the release.
   synthesis therefore keeps the taps, lanes and normalization of stn_snr and the lanes of
   stn_tnr whole.
 - A proof of the whole flat netlist against the RTL was undecided after 3,293 s, so the flat
-  `default` layout is proved equal only to its synthesized netlist.
+  `default` layout is proved equal only to its synthesized netlist. It was not laid out again
+  on the current RTL.
 - The equivalence proof of mutant M30 (a reset value in stn_wr that no output shows) was undecided
   after 1,577 s and 1,443 s on this release's RTL, so the row is waived with its reason instead
   of counted as proved.
@@ -331,14 +341,31 @@ layout, equivalence proof or formal proof yet, so it is not part of the release.
 - The vectors of a block row that contains a flagged input row are searched on its zero-padded data.
   Rows inside the flag footprint are spatial-only; other rows of that block row blend with those
   vectors, limited by the motion table's fallback.
-- Demosaic: no layout, no proof of a netlist against the RTL, no gate-level run and no formal
-  proof yet. `make synth-dm` is its only implementation run.
-- Demosaic: on edges between strongly saturated colors the color-difference interpolation does
-  worse than bilinear. On slanted edges between primaries at 3800 and 300 DN the bit-exact model
-  is 3.1 to 4.0 dB below bilinear, and with four times the color content of the CPSNR case's edge
-  scenes it gains only +1.4 to +2.4 dB, below the 3 dB target. Neither scene is in
-  dm_cpsnr_target. These figures come from scripts run on the model, not from a case in the
-  repository.
-- Demosaic: the row rings pack whole beats into 256-bit RAM words (62 fakeram7_256x256 macros
-  instead of 96), but the chroma ring's 168-bit beat fits only once per word, so its 44 macros
-  leave a third of their bits unused (design specification, Row RAM packing).
+- Three branches of the shared ingress are never reached by a test: a granted first beat waiting
+  for the output, a cycle without a beat while a long line is discarded, and a pairing frame end
+  in the same clock as the open frame's last beat. The HDR case builder cannot time a stream held
+  by its full ring to the clock, so it cannot place the last one.
+- Demosaic: the chroma ring's 168-bit beat fits only once into a 256-bit word, so its 44 macros
+  use 66% of their bits (design specification, Row RAM packing).
+- Demosaic: the scene with four times the color content of the CPSNR case's edge scenes, which
+  gained only +1.4 to +2.4 dB before the red-blue split, was not measured again and is in no case.
+- Demosaic: the ring's data path (word packing, held words, window select and mirroring) is
+  covered by simulation only, and the whole demosaic netlist is proved against the RTL module by
+  module, not in one job.
+- HDR merge: no layout, no proof of a netlist against the RTL and no formal proof yet.
+  `make synth-hdr` is its only implementation run.
+- HDR merge: the line delay includes the frame start wait of the stream whose request answers
+  the pair, 0, 2 or 4 clocks, so it is 3·W/P + 40 clocks for gap-free streams where LG joins
+  HG's pair, and it depends on which stream opens a pair (design specification, Line delay).
+- HDR merge: the noise target's sensor model draws the shot noise of the two streams
+  independently. A dual-gain sensor reads the same charge twice, so their shot noise is shared,
+  and no case models that.
+- HDR merge: the case builder knows a ring hold only within a range, so hdr_random_pairs drains
+  after every pair, and three cases (hdr_frame_lost_hg, hdr_frame_lost_lg, hdr_persistent_skew)
+  refuse to build at seed 3; CI runs seed 1.
+- HDR merge: the equivalence tool gave no answer on mutants M61 and M62 of stn_hdr_motion after
+  1,549 s, so both are proved equivalent by Yosys's equivalence passes instead
+  (`dv/mutants/equiv/stn_hdr_motion_equiv.sh`).
+- HDR merge: its table registers (`stn_hdr_regs_lut`) repeat the register file's table cell with a
+  ceiling on stored values, because that cell belongs to the released `stn_top` and was left as it
+  is, and the three register units each carry the same APB decode.
