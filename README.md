@@ -354,9 +354,11 @@ proof yet, so it is not part of the release.
   module, not in one job.
 - HDR merge: no layout, no proof of a netlist against the RTL and no formal proof yet.
   `make synth-hdr` is its only implementation run.
-- HDR merge: the line delay includes the frame start wait of the stream whose request answers
-  the pair, 0, 2 or 4 clocks, so it is 3·W/P + 40 clocks for gap-free streams where LG joins
-  HG's pair, and it depends on which stream opens a pair (design specification, Line delay).
+- HDR merge: the line delay is not one figure. It includes the frame start wait q of 0, 2 or 4
+  clocks, the beats queued behind a start beat while its pairing request is answered, which
+  depends on whether the stream opens or joins the pair and on the idle clocks after its start
+  beat. For gap-free streams where LG joins HG's pair it is 3·W/P + 40 clocks (design
+  specification, Line delay).
 - HDR merge: the noise target's sensor model draws the shot noise of the two streams
   independently. A dual-gain sensor reads the same charge twice, so their shot noise is shared,
   and no case models that.
