@@ -123,8 +123,8 @@ changed. The demosaic design specification carries the fix.
 #    Failing case                                              Severity Fix                                                        Covered by
 ==== ========================================================= ======== ========================================================== ==========================================
 D1   With whole-row credit the output buffer must hold a row   high     Per-beat credits: the chroma ring reads a beat only with   dm_throughput_target, dm_ready70;
-     of 144-bit beats, which maps to a one-port macro that              a credit for a free output entry, and the output FIFO is   a_no_overflow in stn_dm_out_chk
-     cannot push and pop in one clock, and a FIFO exactly one           a few entries deeper than the filter's latency, in flops.
+     of 144-bit beats, which maps to a one-port macro that              a credit for a free output entry, and the output FIFO is   a_no_overflow in stn_credit_fifo_chk,
+     cannot push and pop in one clock, and a FIFO exactly one           a few entries deeper than the filter's latency, in flops.  the proof in formal/stn_credit_fifo.sby
      row deep adds the filter latency as a bubble per row.
 D2   Nine chroma taps at 0 and ±2 reach only neighbours whose  medium   25 taps at 0, ±2 and ±4 with six symmetric spatial         dm_chroma_target
      color-difference noise is correlated through shared                weights, an 11-row chroma ring and a line delay of 10
@@ -160,7 +160,7 @@ H2   LG sends a frame start and 10 rows, then stops. The read  high     When one
 H3   R = 5.3 with 8 fraction bits is 0.015% high: 3.1 DN at LG medium   R has 16 fraction bits. The linearity case generates LG    hdr_linearity_target
      full scale plus 2.65 DN of LG step and rounding, 6.3 DN            with the exact ratio and programs the nearest register
      against a bound of 3.65.                                           value.
-H4   The motion-off half of the ghost target with a 64 x 64    medium   The object is a bar 8 pixels wide and 64 rows tall,        hdr_ghost_target
+H4   The motion-off half of the ghost target with a 64 x 64    medium   The object is a bar 8 pixels wide and 64 rows tall,        hdr_motion_target
      object: where HG shows the object HG clips and the output          displaced 8 pixels across its width, so the captures
      is LG anyway, so about 91% pass with motion off and below          disagree on 30% of the moving region.
      80% fails for any design.

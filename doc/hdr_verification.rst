@@ -177,8 +177,14 @@ stn_hdr_out_chk      a_no_overflow, a_no_underflow,  per-beat credits, free + fi
                      a_accounting                    equals the depth
 \                    a_fifo_order, a_frame_done,     beats leave in issue order, frame done and row
                      a_row_flags                     flags on an accepted last beat
-stn_hdr_motion_chk   a_latency, a_wm_quad            fixed latency unstalled, both rows and columns
-                                                     of a quad with one wm
+stn_hdr_dsp_chk      a_row_start, a_out_after_in,    rows enter stn_hdr_motion and stn_hdr_merge
+                     a_inflight_bound                without interleaving, no output without a
+                                                     beat in flight, a bounded number in flight
+\                    a_framing_with_valid,           framing and statistics only with a valid beat
+                     a_stat_with_valid
+\                    a_wm_range, a_wm_quad,          wm at most one, both columns of a quad with one
+                     a_hold_copies                   wm, the per-lane copies of the hold control
+                                                     agree
 stn_dm_ram_chk       a_one_access, a_addr_range      every RAM wrapper of the build
 ==================== =============================== ================================================
 

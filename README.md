@@ -286,6 +286,7 @@ and a worst slack of +326 ps.
 | Target | Requirement | Result | Measured by |
 |---|---|---|---|
 | Neither input `tready` drops after reset and the output carries 4 px/clk, 3840 x 64 pairs back to back with no blanking, downstream always ready, one skew per run (LG late by 431, 818 and 528 clocks, HG late by 854, 856 and 800) | never drops, 4 px/clk | 0 cycles low on either input, 737,280 pixels in 184,320 clocks with no idle clock | `make test` (hdr_throughput_target, _lg2, _lg3, _hg1, _hg2, _hg3) |
+| The same at the full-rate limits, 84 x 8 pairs (W/P = 21) back to back, streams in step | never drops, 4 px/clk | 0 cycles low, 8,064 pixels in 2,016 clocks with no idle clock | `make test` (hdr_full_rate_limits) |
 | Every output of a static noiseless ramp over the full range, LG made with the exact ratio, R programmed to the nearest register value | within R/2 + 1 DN | max 8.000 DN at R = 16 (limit 9), 2.000 at R = 4 (3), 3.129 at R = 5.3 (3.65) | `make test` (hdr_linearity_target) |
 | Output standard deviation on static flat patches at eight levels, read and shot noise on each stream, noise table from the same sensor model | ≤ 1.1 σ_HG below the knee, ≤ 1.1 R·σ_LG where HG clips, ≤ 1% of pixels with wm < 1/2 | 0.969 to 1.025 σ_HG, 0.986 to 1.010 R·σ_LG, 0.107% | `make test` (hdr_noise_target) |
 | Pixels of the moving region within 4σ of the LG-time scene, a bar 8 pixels wide and 64 rows tall that clips HG, moved 8 pixels between the captures | ≥ 95% with motion weighting, < 80% without | 100.00% and 70.37% of 1,728 pixels | `make test` (hdr_motion_target) |
