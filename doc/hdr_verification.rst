@@ -4,7 +4,8 @@ HDR merge verification
 stn_hdr_top is tested on its own, with its own testbench, models and cases,
 in the manner of the demosaic. Every expected value comes from a model written
 from the HDR merge block interface and the HDR merge design specification,
-never from the RTL. This note is the test plan. No case has been run yet.
+never from the RTL. This note is the test plan and gives the results of its
+last runs.
 
 Reference models
 ----------------
@@ -351,6 +352,8 @@ throughput           hdr_throughput_target, _lg2,   0 ready drops on either inpu
                      _lg3, _hg1, _hg2, _hg3         in 184,320 clocks (4.000 px/clk), 0 idle
                                                     clocks; skews of 431, 818 and 528 clocks (LG
                                                     late) and 854, 856 and 800 (HG late)
+full rate limits     hdr_full_rate_limits           0 ready drops, 8,064 pixels in 2,016 clocks at    0, 0 idle clocks
+                                                    84 x 8 (W/P = 21), 0 idle clocks
 linearity            hdr_linearity_target           max 8.000 DN at R = 16, 2.000 DN at R = 4,       9, 3, 3.65 DN
                                                     3.129 DN at R = 5.3
 noise                hdr_noise_target               0.969 to 1.025 σ_HG below the knee, 0.986 to     1.1; 1%
@@ -382,3 +385,38 @@ The ring pair, the output unit and the ingress's two pairing controls have no
 testbench of their own. They are tested through the top-level cases above
 (skews, absent and ended streams, credit pauses, the smallest and widest
 frames).
+
+Coverage and mutants
+--------------------
+
+``make coverage`` measures the HDR merge's own RTL over the HDR cases, and the
+shared cells (ingress, ring cells, credit FIFO, arithmetic cells) over every
+test that builds them. In the last run of ``.ci/run`` the HDR merge's RTL
+reached 100% of its 593 lines and 232 branches, and every cover property of
+the HDR checkers was hit. One branch of the pairing unit that coverage showed
+unreached could not be reached by construction (an opening stream never owes
+a padded frame), so it was removed and a_opener_owes_none asserts the reason.
+One branch of the shared ingress, a pairing frame end in the same clock as the
+open frame's last beat, is never reached, because the case builder cannot
+time a stream held by its full ring to the clock.
+
+The mutant table has 16 HDR rows, M61 to M76, drawn once with the seed name
+hdr over the HDR units, eight in control logic and eight in data. Thirteen
+are caught by a test. The first run caught six with the test the draw named.
+A run of the rest against every HDR test found a killing test for six more,
+which their rows now name, and M74 (an ERR_STATUS clear of unwritten byte
+lanes) is caught by hdr_err_partial_clear, written for it. M68 is proved
+equivalent from reset on stn_hdr_pair_stream. M61 and M62 are proved
+equivalent by Yosys's equivalence passes on stn_hdr_motion
+(``dv/mutants/equiv/stn_hdr_motion_equiv.sh``), because the equivalence tool
+gave no answer after 1,549 s. No HDR row is waived.
+
+Not verified
+------------
+
+- No layout, no proof of a netlist against the RTL and no formal proof of the
+  HDR merge.
+- The two streams' shot noise is drawn independently in the sensor model,
+  where a dual-gain sensor shares it.
+- Ring holds are known to the case builder only within a range, so
+  hdr_random_pairs drains after every pair.

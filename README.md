@@ -225,19 +225,6 @@ runs of this release), because the tool builds adders only as fast as the clock 
 packer, with the layout estimate met by 749 ps. The spatial filter is most of the area (157
 multipliers per pixel, 628 per clock).
 
-`make test` runs both model self-tests (203 and 93 checks), then 101 tests: 42 top-level
-scenarios and build variants of `stn_top` and 15 runs of its unit testbenches, 31 top-level
-scenarios, targets and build variants of the demosaic and 13 runs of its unit testbenches.
-`make coverage` measures, over the same tests, 99.8% of lines (1,923 of 1,927) and 99.3% of
-branches (864 of 870) of `stn_top`'s RTL, with six exclusions, each with its reason in
-`dv/coverage/exclusions.txt`, and 100% of lines (633) and branches (236) of the demosaic's RTL,
-and every one of the 108 cover properties of the checkers is hit. `make formal` passes 15 tasks
-(11 proofs by k-induction, 4 cover checks). `make mutants` runs 42 deliberate faults: of the 30
-rows of `stn_top`, 22 are caught by a test, 7 are proved equivalent (their proofs rerun on this
-release's RTL) and one is waived (M30, whose proof passed before this release and is undecided on
-it; the reason is in `dv/mutants/waivers.tsv`); of the 12 rows of the demosaic, 11 are caught and
-M42 is proved equivalent. `.ci/run` took 11 minutes 35 seconds on 8 cores from a clean clone.
-
 ### Demosaic (stn_dm_top)
 
 | Target | Requirement | Result | Measured by |
@@ -301,6 +288,25 @@ Before every gain and blend product got its own kept copy of its operand, the sa
 layout estimate by only 3 ps, on the gain ratio's fan-out to the motion unit's products. The
 HDR merge has not been laid out, and no netlist of it has been proved against its RTL; both
 follow in a later release, as do its formal proofs.
+
+### Tests of the three blocks
+
+`make test` runs the three model self-tests (203, 97 and 135 checks), then 174 tests: 42
+top-level scenarios and build variants of `stn_top` and 15 runs of its unit testbenches, 32
+top-level scenarios, targets and build variants of the demosaic and 19 runs of its unit
+testbenches, and 64 top-level scenarios, targets and build variants of the HDR merge and 2 runs of
+its unit testbench. `make coverage` measures, over the same tests, each block's own RTL and the
+common cells that two or more blocks build: `stn_top` 99.7% of lines (1,509 of 1,513) and 99.4%
+of branches (622 of 626), the demosaic 100% (460 lines, 196 branches), the HDR merge 100% (593
+lines, 232 branches) and the common cells 100% of lines (729) and 99.2% of branches (365 of 368),
+with six exclusions, each with its reason in `dv/coverage/exclusions.txt`, and every one of the 95
+cover properties of the checkers is hit. `make formal` passes 26 tasks (19 proofs by
+k-induction, 7 cover checks). `make mutants` runs 76 deliberate faults: of the 30 rows of
+`stn_top`, 22 are caught by a test, 7 are proved equivalent and one is waived (M30, the reason is
+in `dv/mutants/waivers.tsv`); of the 30 rows of the demosaic, 26 are caught and 4 are proved
+equivalent; of the 16 rows of the HDR merge, 13 are caught and 3 are proved equivalent. `.ci/run`
+took 17 minutes 32 seconds on 8 cores from a clean clone of the tree before the last case,
+hdr_full_rate_limits, was added; that case passed alone on both simulators.
 
 ## Release status
 
