@@ -117,7 +117,8 @@ object is never drawn from two captures.
 - Two row rings of 10 rows (five 48-bit beats to a 256-bit RAM word, 20 macros), each with its
   own `tready`, read in lockstep by one schedule of the common ring cells, so either stream may
   lead by two rows with no stall. The line delay is 3 rows plus 38 clocks after the later
-  stream's row, plus the frame start wait of 2 clocks for a joining stream.
+  stream's row, plus a frame start wait of 0 to 4 clocks (2 when LG joins HG's pair with no
+  gap).
 - The demosaic's credit FIFO cell at the output, so backpressure pauses the ring reads and never
   stalls a pipeline. Full rate for back-to-back pairs with no blanking when W/P ≥ 21.
 - The shared ingress on each stream, with its two pairing controls, so the same recovery from
