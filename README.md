@@ -306,8 +306,7 @@ k-induction, 7 cover checks). `make mutants` runs 76 deliberate faults: of the 3
 `stn_top`, 22 are caught by a test, 7 are proved equivalent and one is waived (M30, the reason is
 in `dv/mutants/waivers.tsv`); of the 30 rows of the demosaic, 26 are caught and 4 are proved
 equivalent; of the 16 rows of the HDR merge, 13 are caught and 3 are proved equivalent. `.ci/run`
-took 17 minutes 32 seconds on 8 cores from a clean clone of the tree before the last case,
-hdr_full_rate_limits, was added; that case passed alone on both simulators.
+took 16 minutes 4 seconds on 8 cores from a clean clone.
 
 ## Release status
 
