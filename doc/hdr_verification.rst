@@ -100,6 +100,11 @@ drain. It fails the case when a decision falls inside a range, so a case
 that passes depends on no timing the block is free to choose. A pair still
 waiting for its partner at a sync point is refused for the same reason.
 
+The builder names every random draw of a case (``draws``, ``scene`` and so
+on). The runner passes its seed to the builder, and a seed other than 1 is
+added to each name, so a case at seed 3 draws new skews,
+errors and scenes, while seed 1 keeps the stimulus the cases had before.
+
 Testbench
 ---------
 
@@ -230,6 +235,8 @@ late partner at PAIR_WINDOW + 3 and + 4 clocks       hdr_late_partner_inside,
 late partner after H/2 rows opens the next pair      hdr_late_partner_second_half
 persistent skew beyond PAIR_WINDOW                   hdr_persistent_skew
 random skews, lost frames and row errors, 40 pairs   hdr_random_pairs
+frame lost in HG, in LG, skew beyond PAIR_WINDOW, at hdr_frame_lost_hg, hdr_frame_lost_lg,
+seeds 2 and 3                                        hdr_persistent_skew
 stream stops in mid-frame, each stream               hdr_silent_hg, hdr_silent_lg
 both streams idle, no error                          hdr_both_idle
 PAIR_WINDOW written while a pair waits               hdr_pair_window_write

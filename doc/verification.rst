@@ -472,7 +472,8 @@ Test runner
 ``dv/run_tests.py`` runs the tests of a list (``dv/tests/ci.txt`` by default,
 one name a line, ``#`` starts a comment). A name is a scenario of
 dv/tests/cases/ or ``unit/<unit>`` for every build of a unit testbench
-(``unit/<unit>:<i>`` for one build). For each test it:
+(``unit/<unit>:<i>`` for one build). A case name followed by ``seed=N`` runs
+that case at seed N as the test ``<case>:seedN``. For each test it:
 
 #. generates the case into build/cases/<case>/ with gen_case.py, or runs the
    ``pre`` commands of the unit's unit.json with ``CASE_DIR`` set,
@@ -493,7 +494,7 @@ Option           Meaning
 ``--list FILE``  test list
 ``--jobs N``     parallel compiles and runs (default: the number of cores)
 ``--keep``       keep the case folders of passing tests
-``--seed N``     simulator seed (default 1)
+``--seed N``     simulator seed and seed of the HDR case builder's draws (default 1)
 ``--rtl FILE``   file list of the design (default rtl/stn_top.f)
 ``--tb FILE``    file list of the top-level testbench (default dv/tb/tb.f)
 ``--cases DIR``  folder for the case folders (default build/cases)

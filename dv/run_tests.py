@@ -102,8 +102,9 @@ def expand(template, values):
 
 # TESTS
 class Test:
-    def __init__(self, name, kind, scenario=None, unit=None, index=0):
+    def __init__(self, name, kind, scenario=None, unit=None, index=0, seed=None):
         self.name = name
+        self.seed = seed
         self.kind = kind  # "case" or "unit"
         self.scenario = scenario
         self.unit = unit
@@ -157,6 +158,24 @@ def read_list(path):
     return names
 
 
+def read_entries(path):
+    """Names with their options: "seed=N" runs the case at that seed instead of --seed"""
+    entries = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split("#", 1)[0].split()
+            if not words:
+                continue
+            seed = None
+            for word in words[1:]:
+                key, _, value = word.partition("=")
+                if key != "seed" or not value.isdigit():
+                    raise SystemExit("%s:%d: unknown option %s" % (path, number, word))
+                seed = int(value)
+            entries.append((words[0], seed))
+    return entries
+
+
 def unit_tests(entry):
     """unit/<name> gives one test per build of the unit, unit/<name>:<i> one of them"""
     unit, _, index = entry[len("unit/"):].partition(":")
@@ -185,11 +204,15 @@ def unit_tests(entry):
 
 def select(entries, patterns):
     tests = []
-    for entry in entries:
+    for entry, seed in entries:
         if entry.startswith("unit/"):
+            if seed is not None:
+                raise SystemExit("%s: a unit testbench takes no seed" % entry)
             candidates = unit_tests(entry)
-        else:
+        elif seed is None:
             candidates = [Test(entry, "case", scenario=entry)]
+        else:
+            candidates = [Test("%s:seed%d" % (entry, seed), "case", scenario=entry, seed=seed)]
         for test in candidates:
             if not patterns or any(fnmatch.fnmatch(test.name, p) or p in test.name for p in patterns):
                 tests.append(test)
@@ -206,7 +229,8 @@ def prepare(test):
     if test.kind == "case" and test.block == "dm":
         commands = [[sys.executable, dm_generator(), test.scenario, "--out", test.case_dir]]
     elif test.kind == "case" and test.block == "hdr":
-        commands = [[sys.executable, HDR_GENERATOR, test.scenario, "--out", test.case_dir]]
+        commands = [[sys.executable, HDR_GENERATOR, test.scenario, "--out", test.case_dir,
+                     "--seed", str(seed_of(test))]]
     elif test.kind == "case":
         commands = [[sys.executable, "dv/model/gen_case.py", test.scenario, "--out", test.case_dir]]
     else:
@@ -263,6 +287,10 @@ def dm_files():
 def hdr_files():
     macros = sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "dv/macros/*.v")))
     return ["-f", HDR_RTL_LIST] + macros + ["-f", HDR_TB_LIST]
+
+
+def seed_of(test):
+    return SEED if test.seed is None else test.seed
 
 
 def last_line(text):
@@ -401,7 +429,7 @@ def guarded(step, *args):
 def run_test(sim, recipe, test):
     start = time.time()
     values = {"build_dir": test.build_dir, "top": test.top, "dut": test.dut, "jobs": "1",
-              "files": test.files, "params": param_words(recipe, test.params), "seed": str(SEED),
+              "files": test.files, "params": param_words(recipe, test.params), "seed": str(seed_of(test)),
               "plusargs": [recipe["plusarg"].format(name=k, value=v) for k, v in test.plusargs.items()]}
     command = expand(recipe["run"], values)
     log_path = os.path.join(test.case_dir, "sim.log")
@@ -470,7 +498,8 @@ def main():
     parser.add_argument("--dm-tb", default=DM_TB_LIST, help="file list of the demosaic testbench")
     parser.add_argument("--hdr-rtl", default=HDR_RTL_LIST, help="file list of the HDR block")
     parser.add_argument("--hdr-tb", default=HDR_TB_LIST, help="file list of the HDR testbench")
-    parser.add_argument("--seed", type=int, default=SEED, help="simulator seed")
+    parser.add_argument("--seed", type=int, default=SEED,
+                        help="simulator seed, and the draws of the HDR case builder")
     parser.add_argument("--cases", default=CASES, help="folder of the case folders")
     args = parser.parse_args()
     globals()["CASES"] = os.path.abspath(args.cases)
@@ -484,7 +513,7 @@ def main():
 
     sim = args.sim or default_simulator()
     recipe = load_recipe(sim)
-    entries = read_list(os.path.join(ROOT, args.list))
+    entries = read_entries(os.path.join(ROOT, args.list))
     tests = select(entries, args.patterns)
     known_path = os.path.join(ROOT, "dv", "tests", "known_failing.txt")
     known = set(read_list(known_path)) if os.path.isfile(known_path) else set()

@@ -696,8 +696,9 @@ class HdrScenes(Scenes):
 class HdrScenario(Scenario):
     block = "hdr"
 
-    def __init__(self, name):
+    def __init__(self, name, seed=1):
         super().__init__(name)
+        self.seed = seed
         self.build = dict(DEFAULT_BUILD)
         self.plusargs = dict(DEFAULT_PLUSARGS)
         self.lanes = {HG: [], LG: []}
@@ -708,6 +709,12 @@ class HdrScenario(Scenario):
         self.margin = 0
         self.running = False
         self.phase_beats = {HG: 0, LG: 0}
+
+    def rng(self, name):
+        # Seed 1 keeps the draws every case had before runs took a seed
+        if self.seed == 1:
+            return super().rng(name)
+        return super().rng("%s/seed%d" % (name, self.seed))
 
     def scenes(self, name):
         return HdrScenes(self.rng(name))
@@ -971,8 +978,8 @@ class HdrScenario(Scenario):
 
 
 # CASE FILES
-def load_scenario(name):
-    return gen_case.load_scenario(name, HdrScenario, (".py",))
+def load_scenario(name, seed=1):
+    return gen_case.load_scenario(name, lambda case: HdrScenario(case, seed), (".py",))
 
 
 def split_phases(events, lanes):
@@ -1292,8 +1299,9 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--no-drain-marks", action="store_true",
                         help="leave the D lines out of expect.txt")
+    parser.add_argument("--seed", type=int, default=1, help="seed of the case's draws")
     args = parser.parse_args()
-    scenario = load_scenario(args.scenario)
+    scenario = load_scenario(args.scenario, args.seed)
     model, stim, lanes = run_model(scenario)
     write_case(scenario, model, stim, lanes, args.out, drain_marks=not args.no_drain_marks)
     beats = sum(1 for item in model.expect if isinstance(item, tuple))
