@@ -102,8 +102,50 @@ waiting for its partner at a sync point is refused for the same reason.
 
 The builder names every random draw of a case (``draws``, ``scene`` and so
 on). The runner passes its seed to the builder, and a seed other than 1 is
-added to each name, so a case at seed 3 draws new skews,
-errors and scenes, while seed 1 keeps the stimulus the cases had before.
+added to each name, so a case at seed 3 draws new skews, errors and scenes,
+while seed 1 keeps the stimulus the cases had before.
+
+Ring holds in back-to-back pairs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pair that follows the last one without a drain can meet a stream held by
+its full ring, and the hold delays every later beat of that source. We bound
+the hold from the ring size, the read schedule and the latencies of the
+design specification (Row flow, Pipeline latency):
+
+- Each ring has 10 rows. While center row r is read the rings hold rows
+  r − 3 to r + 3, the lagging stream writes row r + 4 and the leading stream
+  can write rows r + 5 and r + 6. Its row r + 7 waits for a free row.
+- That row frees when center row r is done. Row r starts 3 clocks (row
+  ready) after row r + 3 of the lagging stream is complete, and its W/P
+  beats are issued one per clock with the output always ready.
+- If the lagging stream completes each row L clocks after the leader, the
+  leader's row r + 7 therefore waits L − 2·W/P + 3 clocks.
+
+In hdr_random_pairs_b2b the lead is largest when one stream is absent and
+the other pads ahead of it. The padding starts in the cycle after the window
+ends, PAIR_WINDOW + 5 clocks after the opening beat, and the leader may
+gain up to 12 more clocks from short rows, so L ≤ PAIR_WINDOW + 17. With
+PAIR_WINDOW = 260 and W/P = 128 the worst ring hold is 260 + 17 − 256 + 3
+= 24 clocks. Skews drawn inside the window stay below 2·W/P − 15 clocks, so
+they cause no hold.
+
+The builder widens a held stream's times by the modelled hold plus an
+allowance of 24 clocks (``HOLD_SLACK``), at most 48 clocks here. The case
+therefore draws every skew with a margin of 56 clocks from the window end:
+
+- inside, a skew of at most PAIR_WINDOW + 3 − 56 − 4 = 203 clocks either
+  way, and the later stream joins,
+- outside, a skew of 324 to 420 clocks either way, and the later stream is
+  absent, its frame a late partner well before H/2 rows of the other stream.
+
+Every pair starts in a slot of 16 rows and 700 clocks of blanking, counted
+on the scripts' clock, so a delayed source stays late by at most one hold and
+a padded or discarded frame ends before its stream's next slot. A short row
+lacks at most 12 beats, because the ingress pads the rest one beat per clock
+and a longer gap would hold the source behind its 16-beat input buffer,
+which the builder does not model. With these draws every pairing decision
+follows from the pairing rule, and the builder refuses none of them.
 
 Testbench
 ---------
@@ -235,6 +277,8 @@ late partner at PAIR_WINDOW + 3 and + 4 clocks       hdr_late_partner_inside,
 late partner after H/2 rows opens the next pair      hdr_late_partner_second_half
 persistent skew beyond PAIR_WINDOW                   hdr_persistent_skew
 random skews, lost frames and row errors, 40 pairs   hdr_random_pairs
+the same, 42 pairs without a drain, skews inside or  hdr_random_pairs_b2b at seeds 1, 2
+outside the window by more than the worst ring hold  and 3
 frame lost in HG, in LG, skew beyond PAIR_WINDOW, at hdr_frame_lost_hg, hdr_frame_lost_lg,
 seeds 2 and 3                                        hdr_persistent_skew
 stream stops in mid-frame, each stream               hdr_silent_hg, hdr_silent_lg
@@ -426,4 +470,7 @@ Not verified
 - The two streams' shot noise is drawn independently in the sensor model,
   where a dual-gain sensor shares it.
 - Ring holds are known to the case builder only within a range, so
-  hdr_random_pairs drains after every pair.
+  hdr_random_pairs drains after every pair and hdr_random_pairs_b2b keeps
+  its skews clear of the window end by the bound above.
+- The builder does not model the clocks in which the ingress pads a short
+  row, so no case without a drain has a row short by more than 12 beats.

@@ -369,9 +369,10 @@ proof yet, so it is not part of the release.
 - HDR merge: the noise target's sensor model draws the shot noise of the two streams
   independently. A dual-gain sensor reads the same charge twice, so their shot noise is shared,
   and no case models that.
-- HDR merge: the case builder knows a ring hold only within a range, so hdr_random_pairs drains
-  after every pair, and three cases (hdr_frame_lost_hg, hdr_frame_lost_lg, hdr_persistent_skew)
-  refuse to build at seed 3; CI runs seed 1.
+- HDR merge: the case builder knows a ring hold only within a range and does not model the
+  clocks in which the ingress pads a short row, so hdr_random_pairs drains after every pair, and
+  hdr_random_pairs_b2b keeps its skews 56 clocks clear of the window end and its short rows within
+  12 beats of W/P.
 - HDR merge: the equivalence tool gave no answer on mutants M61 and M62 of stn_hdr_motion after
   1,549 s, so both are proved equivalent by Yosys's equivalence passes instead
   (`dv/mutants/equiv/stn_hdr_motion_equiv.sh`).
