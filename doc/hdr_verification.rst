@@ -217,6 +217,8 @@ stn_hdr_ring_chk     a_one_access, a_read_complete   one access per row RAM per 
                                                      complete rows in both rings
 \                    a_lockstep                      the n-th row of both streams in the same ring
                                                      row, with the same context bit
+\                    a_center_ctx, a_center_one      on every window beat one center ring row,
+                                                     whose HG and LG context bits are equal
 \                    a_occupancy_hg,                 rows held within 10 per ring, ``ring_*_ready``
                      a_occupancy_lg, a_ready_free    low only without a free row
 \                    a_issue_credit,                 a beat only with ``out_credit``, read latency

@@ -19,6 +19,7 @@ bind stn_hdr_top stn_hdr_ring_chk #(
     .lg_row_ctx      (u_ring.u_lg_store.row_ctx),
     .hg_row_open     (u_ring.u_hg_store.wr_row_open),
     .lg_row_open     (u_ring.u_lg_store.wr_row_open),
+    .sched_sel       (u_ring.sched_sel),
     .ring_hg_ready   (ring_hg_ready),
     .ring_lg_ready   (ring_lg_ready),
     .ing_hg_valid    (ing_hg_valid),

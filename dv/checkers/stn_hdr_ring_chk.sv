@@ -20,6 +20,7 @@ module stn_hdr_ring_chk #(
     lg_row_ctx,
     hg_row_open,
     lg_row_open,
+    sched_sel,
     ring_hg_ready,
     ring_lg_ready,
     ing_hg_valid,
@@ -65,6 +66,7 @@ module stn_hdr_ring_chk #(
     input wire [ROWS-1:0] lg_row_ctx;
     input wire hg_row_open;
     input wire lg_row_open;
+    input wire [HDR_WIN_ROWS*ROWS-1:0] sched_sel;  // one-hot ring row per window row
     input wire ring_hg_ready;
     input wire ring_lg_ready;
     input wire ing_hg_valid;
@@ -199,6 +201,21 @@ module stn_hdr_ring_chk #(
         hg_rows_released == lg_rows_released && ((hg_row_ctx ^ lg_row_ctx) & both_mask) == '0)
     else $error("rings out of step: released HG %0d LG %0d, contexts HG %b LG %b over rows %b", hg_rows_released,
                 lg_rows_released, hg_row_ctx, lg_row_ctx, both_mask);
+
+    // CONTEXT OF THE CENTER ROW
+    // The schedule takes the context from the HG store alone, so the LG store's copy of the
+    // center row is checked against it on every window beat. The select is registered at a
+    // row's start and lags the first issue of the row, so the check waits for ring_valid.
+    wire [ROWS-1:0] center_sel = sched_sel[HDR_HALF*ROWS+:ROWS];
+
+    a_center_ctx :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_valid |-> ((hg_row_ctx ^ lg_row_ctx) & center_sel) == '0)
+    else $error("center ring row %b has context HG %b LG %b", center_sel, hg_row_ctx & center_sel,
+                lg_row_ctx & center_sel);
+
+    a_center_one :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_valid |-> $onehot(center_sel))
+    else $error("center ring row select %b is not one-hot", center_sel);
 
     // READ SCHEDULE
     a_issue_credit :
