@@ -250,24 +250,26 @@ Targets
 Run with ``python3 dv/run_tests.py --list <list>`` on the target cases,
 all passing:
 
-==================== ==================== ============================================= ==========
-Target               Case                 Figure                                        Limit
-==================== ==================== ============================================= ==========
-CPSNR over bilinear  dm_cpsnr_target      edges +10.81 dB, steep edges +12.41 dB,       +3.0 dB
-                                          zone plate +16.31 dB, texture +7.76 dB        each
-saturated edges      dm_saturated_edges   edges +6.49 and +6.28 dB, steep edges +5.71   +3.0 dB
-                                          and +5.71 dB                                  each
-chroma noise         dm_chroma_target     std R−G 0.423 and B−G 0.450 of the filter     0.5
-                                          off
-chroma edge          dm_chroma_target     R−G step 10–90 % width 1.72 px on,            +1.0 px
-                                          1.79 px off (−0.06 px)
-accuracy             dm_accuracy_target   MAE 0.244 DN, max 1.198 DN                    0.5, 2 DN
-throughput           dm_throughput_target 0 input stall cycles, 3840 x 64               0
-throughput, reads    dm_background_reads  0 input stall cycles, 3840 x 64, 8091 reads   0
-full rate limits     dm_full_rate_limits  0 input stall cycles, 160 x 12 at P = 4       0
-line delay           dm_line_delay        701 clocks on 32 rows, ≥ 190 past row r + 7   701, ≥ 1
-line delay, P = 2    dm_line_delay_ppc2   1342 clocks on 32 rows, ≥ 319 past row r + 7  1342, ≥ 1
-==================== ==================== ============================================= ==========
+==================== ===================== ============================================= ==========
+Target               Case                  Figure                                        Limit
+==================== ===================== ============================================= ==========
+CPSNR over bilinear  dm_cpsnr_target       edges +10.81 dB, steep edges +12.41 dB,       +3.0 dB
+                                           zone plate +16.31 dB, texture +7.76 dB        each
+saturated edges      dm_saturated_edges    edges +6.49 and +6.28 dB, steep edges +5.71   +3.0 dB
+                                           and +5.71 dB                                  each
+strong color edges   dm_strong_color_edges edges +9.41 to +9.53 dB, steep edges +9.52    +3.0 dB
+                                           to +9.64 dB, four phases each                 each
+chroma noise         dm_chroma_target      std R−G 0.423 and B−G 0.450 of the filter     0.5
+                                           off
+chroma edge          dm_chroma_target      R−G step 10–90 % width 1.72 px on,            +1.0 px
+                                           1.79 px off (−0.06 px)
+accuracy             dm_accuracy_target    MAE 0.244 DN, max 1.198 DN                    0.5, 2 DN
+throughput           dm_throughput_target  0 input stall cycles, 3840 x 64               0
+throughput, reads    dm_background_reads   0 input stall cycles, 3840 x 64, 8091 reads   0
+full rate limits     dm_full_rate_limits   0 input stall cycles, 160 x 12 at P = 4       0
+line delay           dm_line_delay         701 clocks on 32 rows, ≥ 190 past row r + 7   701, ≥ 1
+line delay, P = 2    dm_line_delay_ppc2    1342 clocks on 32 rows, ≥ 319 past row r + 7  1342, ≥ 1
+==================== ===================== ============================================= ==========
 
 The CPSNR scenes use moderately saturated colors. dm_saturated_edges adds
 slanted edges between the saturated primaries red, green, blue and yellow at
@@ -275,8 +277,12 @@ slanted edges between the saturated primaries red, green, blue and yellow at
 each. Before the red-blue stage split disagreeing pairs (design
 specification, Red and blue) these edges fell below bilinear, at −3.99 and
 −3.96 dB on the edges and −3.11 and −3.14 dB on the steep edges. The split
-left the chroma target and the accuracy target unchanged. We did not rerun
-the scenes with the case colors' chroma scaled fourfold.
+left the chroma target and the accuracy target unchanged.
+dm_strong_color_edges takes the edge scenes of dm_cpsnr_target with each
+color's chroma scaled fourfold about its gray level (the mean of R, G and
+B), in all four phases. Before the split these scenes gained only +1.44 dB
+on the edges and +2.38 dB on the steep edges, averaged over the phases.
+They now gain about +9.5 dB and +9.6 dB.
 
 Unit testbenches
 ----------------

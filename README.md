@@ -354,8 +354,6 @@ proof yet, so it is not part of the release.
   by its full ring to the clock, so it cannot place the last one.
 - Demosaic: the chroma ring's 168-bit beat fits only once into a 256-bit word, so its 44 macros
   use 66% of their bits (design specification, Row RAM packing).
-- Demosaic: the scene with four times the color content of the CPSNR case's edge scenes, which
-  gained only +1.4 to +2.4 dB before the red-blue split, was not measured again and is in no case.
 - Demosaic: the ring's data path (word packing, held words, window select and mirroring) is
   covered by simulation only, and the whole demosaic netlist is proved against the RTL module by
   module, not in one job.
