@@ -505,6 +505,8 @@ stn_recip           NORM and RCP around the table
 stn_lut_interp      17-knot table with linear interpolation
 stn_ratio           the RATIO product and rounded shift, in two stages, for the temporal blend,
                     every tap of the spatial filter and the demosaic's chroma filter
+stn_stream_out      output FIFO with per-beat credits and the AXI4-Stream framing of the
+                    demosaic and the HDR merge
 =================== ===========================================================================
 
 The arithmetic cells have no reset, no build parameters and a fixed latency,
@@ -528,3 +530,29 @@ which the include file repeats for the units that align with them:
   6 + k bits, msb − 4 and 2^(msb−4), and the second the rounded shift. Both
   filters of ``stn_top`` use k = 0. The demosaic's chroma filter takes a
   distance in quarters of a DN with k = 2.
+
+The output cell ``stn_stream_out #(DATA_W, DEPTH, FLAGS)`` holds DEPTH beats
+in ``stn_credit_fifo``, each stored with its sof, eol, eof, context bit and
+FLAGS row flags. A beat is issued against a credit and written some clocks
+later, and it is never refused.
+
+================== ===== ========= ==========================================================
+Signal             Dir   Width     Meaning
+================== ===== ========= ==========================================================
+ring_issue         in    1         a beat was issued, one entry is reserved
+out_credit         out   1         registered, an entry can be reserved this clock
+in_valid           in    1         an issued beat is written
+in_data            in    DATA_W
+in_ctx             in    1
+in_sof             in    1         first beat of a frame
+in_eol             in    1         last beat of a row
+in_eof             in    1         last beat of a frame
+in_flags           in    FLAGS     with ``in_eol``: the row's flags
+m_axis_*           out   —         output stream, ``tuser`` and ``tlast`` low while
+                                   ``tvalid`` is low
+out_frame_done     out   1         pulse in the cycle the frame's last beat is accepted
+out_done_ctx       out   1         with ``out_frame_done``
+out_row_flags      out   FLAGS     pulses in the cycle the last beat of a row is accepted,
+                                   its flags
+out_flag_ctx       out   1         with any bit of ``out_row_flags``
+================== ===== ========= ==========================================================

@@ -11,7 +11,7 @@ bit-exact model needs nothing else.
 
 ::
 
-   s_axis -> stn_ingress -> raw ring -> stn_dm_green -> interp ring -> stn_dm_rb -> chroma ring -> stn_dm_chroma -> stn_dm_out -> m_axis
+   s_axis -> stn_ingress -> raw ring -> stn_dm_green -> interp ring -> stn_dm_rb -> chroma ring -> stn_dm_chroma -> stn_stream_out -> m_axis
    APB <-> stn_dm_regs (registers, two frame contexts, interrupts, statistics) -> every unit
 
 Fixed formats are in ``rtl/include/stn_dm_consts.vh`` and sizes that follow
@@ -237,7 +237,7 @@ of these hold:
 - the consumer's output has room: the next ring has a free row (allocated
   minus released is below its size), and the row is allocated there in the
   same clock. The chroma ring's consumer has no next ring and instead issues
-  each beat only against a credit from ``stn_dm_out`` (below).
+  each beat only against a credit from the output cell (below).
 
 It then reads the row's W/P beats, one per clock, each beat taking the same
 beat of 2K + 1 ring rows (the RAMs are read once per word, see Row RAM
@@ -309,8 +309,8 @@ ring 0. The demosaic uses one store per schedule.
 Output and credits
 ~~~~~~~~~~~~~~~~~~
 
-``stn_dm_out`` holds DM_OUT_DEPTH (40) output beats in ``stn_credit_fifo``,
-a FIFO cell that also does the credit accounting. An entry is a beat with its
+The common output cell ``stn_stream_out`` holds DM_OUT_DEPTH (40) output
+beats in ``stn_credit_fifo``, a FIFO cell that also does the credit accounting. An entry is a beat with its
 five flags (sof, eol, eof, ctx and flag). The cell keeps a count of free
 entries, those neither filled nor reserved. An issue by the chroma ring
 (``ring_issue``) reserves an entry and a pop returns one. ``out_credit`` is
@@ -378,7 +378,7 @@ offsets. Legal frames take contexts in turn (frame n of the legal frames since
 reset uses context n mod 2). Both contexts go to every unit on ``regs_cfg``,
 and a unit picks one with the context bit that travels with its data. A
 context is never rewritten while rows of its frame are in the block, because
-it closes only when ``stn_dm_out`` has sent the frame's last beat
+it closes only when the output cell has sent the frame's last beat
 (``out_frame_done``).
 
 The start of frame follows ``stn_top``: ``ing_sof_req`` rises when a frame's
@@ -478,23 +478,14 @@ output beat), ``green_stat_ctx``, ``green_stat_h`` and ``green_stat_v`` (P
 bits each, bit p set when pixel p is an R or B site that took the horizontal
 or vertical estimate).
 
-stn_dm_out
-~~~~~~~~~~
+stn_stream_out
+~~~~~~~~~~~~~~
 
-================== ===== ================= ====================================================
-Signal             Dir   Width             Meaning
-================== ===== ================= ====================================================
-ring_issue         in    1                 the chroma ring read a beat
-out_credit         out   1                 a beat may be read
-chroma_*           in    —                 filtered beats, never refused
-m_axis_*           out   —                 output stream, ``tuser`` and ``tlast`` low while
-                                           ``tvalid`` is low
-out_frame_done     out   1                 pulse in the cycle the frame's last beat is accepted
-out_done_ctx       out   1                 with ``out_frame_done``
-out_row_flag       out   1                 pulse in the cycle the last beat of a flagged row is
-                                           accepted
-out_flag_ctx       out   1                 with ``out_row_flag``
-================== ===== ================= ====================================================
+The output cell is built with DATA_W = DM_OUT_W, DEPTH = DM_OUT_DEPTH and
+FLAGS = 1, and its ports are given in the Stancha-TNR design specification
+(section Common cells). Its inputs are the ``chroma_*`` beats, its
+``ring_issue`` is the chroma ring's, and ``out_row_flags[0]`` is the
+``out_row_flag`` of ``stn_dm_regs``.
 
 stn_dm_regs
 ~~~~~~~~~~~

@@ -157,11 +157,11 @@ stn_dm_color_chk     a_row_gapless, a_row_start      rows enter green and red-bl
                      a_side_delay, a_framing_idle    framing low when idle
 \                    a_stat_valid, a_stat_exclusive  a site counts as horizontal or vertical, never
                                                      both
-stn_dm_out_chk,      a_issue_with_credit,            per-beat credit, no FIFO overflow or underflow,
-stn_dm_out_port_chk  a_no_overflow, a_no_underflow,  free + filled + in flight equals the depth
-                     a_accounting, a_counts_sane
+stn_stream_out_chk   a_issue_credit, a_credit_level, per-beat credit, no FIFO overflow or
+                     a_no_overflow, a_no_underflow,  underflow, free + filled + in flight equals
+                     a_reserved_bound, a_accounting  the depth
 \                    a_fifo_order, a_frame_done,     beats leave in filter order, frame done and row
-                     a_row_flag, a_tvalid_held       flag on an accepted last beat
+                     a_row_flags, a_tvalid_held      flags on an accepted last beat
 stn_dm_ram_chk       a_one_access, a_addr_range,     every RAM wrapper of the build: one defined
                      a_wdata_known                   access per clock, address in range
 ==================== =============================== ================================================
@@ -291,7 +291,7 @@ unit/dm_color   300 rows each for stn_dm_green and           dm_color_vectors.py
                 stn_dm_rb: random, extremes, flat, edges,
                 stripes, mosaicked color scenes
 unit/dm_chroma  60 frames of chroma windows through          dm_chroma_vectors.py P 4, P 2
-                stn_dm_chroma and stn_dm_out, six context
+                stn_dm_chroma and stn_stream_out, six context
                 styles, credit pauses around row ends
 =============== ============================================ ==================== ==========================
 
@@ -315,7 +315,7 @@ drawn with the seed name demosaic. M43 to M60 were drawn once with the seed
 name demosaic-signoff over the common ring cells, the credit FIFO and the
 demosaic units, nine in control logic and nine in data. For the draw, rows in
 stn_ring, stn_ring_store and stn_ring_sched belong to the ring unit and are
-tested by unit/dm_ring, and rows in stn_credit_fifo belong to the output unit
+tested by unit/dm_ring, and rows in stn_credit_fifo belong to the output cell
 and are tested by unit/dm_chroma. A draw skips lines that already have a row.
 
 When the row ring moved into the common cells, the lines of M39 to M42 moved

@@ -185,7 +185,7 @@ Frame contexts
 ``stn_dm_regs`` is proved with APB and every other input free. The harness
 follows the contexts at the ports: a context is open from the clock after its
 grant until the clock after the ``out_frame_done`` that closes it. The
-environment keeps these rules, which the ingress and ``stn_dm_out`` follow:
+environment keeps these rules, which the ingress and the output cell follow:
 
 - ``ing_sof_req`` stays high until its answer and is low in the clock after
   it.
@@ -282,5 +282,5 @@ Limits of the demosaic proofs
 - No progress property is proved for the ring or the output FIFO. For the
   frame contexts the answer bound is exact.
 - Statistics, interrupts and register reads of ``stn_dm_regs`` are not proved.
-- ``stn_dm_out``'s framing around the FIFO and the filter's use of credits are
-  covered by simulation only.
+- The output cell's framing around the FIFO and the filter's use of credits
+  are covered by simulation only.

@@ -13,7 +13,7 @@ nothing else.
 ::
 
    s_hg_axis -> stn_ingress (HG) -> HG ring --+                        +-> center pixels --+
-                                              +-> one read schedule ---+                   +-> stn_hdr_merge -> stn_hdr_out -> m_axis
+                                              +-> one read schedule ---+                   +-> stn_hdr_merge -> stn_stream_out -> m_axis
    s_lg_axis -> stn_ingress (LG) -> LG ring --+   (stn_hdr_ring)       +-> stn_hdr_motion -+
    APB <-> stn_hdr_regs (registers, pairing, two frame contexts, interrupts, statistics) -> every unit
 
@@ -318,8 +318,8 @@ starts before input row min(r + 3, H − 1) of both streams is in.
 Output and credits
 ------------------
 
-``stn_hdr_out`` holds HDR_OUT_DEPTH (40) output beats in a
-``stn_credit_fifo`` in flops. The FIFO counts the entries that are neither
+The common output cell ``stn_stream_out`` holds HDR_OUT_DEPTH (40) output
+beats in a ``stn_credit_fifo`` in flops. The FIFO counts the entries that are neither
 filled nor reserved, reserves one when the schedule issues a beat
 (``ring_issue``), and drives ``out_credit`` from a register of that count
 after this cycle's issue and pop. A reserved beat always finds its entry, so
@@ -466,7 +466,7 @@ contexts, each an ``HDR_CFG_W``-bit vector laid out by the ``HDR_CFG_*``
 offsets. Legal pairs take contexts in turn. Both contexts go to every unit
 on ``regs_cfg``, and a unit picks one with the context bit that travels with
 its data. A context is never rewritten while rows of its pair are in the
-block, because it closes only when ``stn_hdr_out`` has sent the pair's last
+block, because it closes only when the output cell has sent the pair's last
 beat (``out_frame_done``). A flagged row reported in the cycle of
 ``out_frame_done`` still counts for the closing pair. Statistics and
 FRAME_STATUS bits are kept per context and latched when the context closes.
@@ -580,23 +580,14 @@ merge_stat_low_wm  out   P                 bit p: pixel p has wm < 512
 merge_stat_sat     out   P                 bit p: pixel p has ws = 0
 ================== ===== ================= ====================================================
 
-stn_hdr_out
-~~~~~~~~~~~
+stn_stream_out
+~~~~~~~~~~~~~~
 
-================== ===== ================= ====================================================
-Signal             Dir   Width             Meaning
-================== ===== ================= ====================================================
-ring_issue         in    1                 the schedule issued a beat
-out_credit         out   1                 a beat may be issued
-merge_*            in    —                 merged beats, never refused
-m_axis_*           out   —                 output stream, ``tuser`` and ``tlast`` low while
-                                           ``tvalid`` is low
-out_frame_done     out   1                 pulse in the cycle the pair's last beat is accepted
-out_done_ctx       out   1                 with ``out_frame_done``
-out_row_flags      out   2                 pulses in the cycle the last beat of a row is
-                                           accepted: [0] flagged in HG, [1] flagged in LG
-out_flag_ctx       out   1                 with ``out_row_flags``
-================== ===== ================= ====================================================
+The output cell is built with DATA_W = HDR_OUT_W, DEPTH = HDR_OUT_DEPTH and
+FLAGS = 2, and its ports are given in the Stancha-TNR design specification
+(section Common cells). Its inputs are the ``merge_*`` beats with
+``in_flags`` = {``merge_lg_flag``, ``merge_hg_flag``}, so bit 0 of
+``out_row_flags`` marks a row flagged in HG and bit 1 a row flagged in LG.
 
 stn_hdr_regs
 ~~~~~~~~~~~~

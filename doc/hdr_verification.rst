@@ -174,8 +174,9 @@ stn_hdr_ring_chk     a_one_access, a_read_complete   one access per row RAM per 
                      a_occupancy_lg, a_ready_free    low only without a free row
 \                    a_issue_credit,                 a beat only with ``out_credit``, read latency
                      a_read_latency                  of HDR_RING_RD_LAT
-stn_hdr_out_chk      a_no_overflow, a_no_underflow,  per-beat credits, free + filled + in flight
-                     a_accounting                    equals the depth
+stn_stream_out_chk   a_no_overflow, a_no_underflow,  per-beat credits, free + filled + in flight
+                     a_accounting                    equals the depth (the checker of the common
+                                                     output cell, shared with the demosaic)
 \                    a_fifo_order, a_frame_done,     beats leave in issue order, frame done and row
                      a_row_flags                     flags on an accepted last beat
 stn_hdr_dsp_chk      a_row_start, a_out_after_in,    rows enter stn_hdr_motion and stn_hdr_merge
@@ -381,7 +382,7 @@ unit/hdr_dsp     200 frames of both streams' windows through  hdr_dsp_vectors.py
                  gaps within and between rows
 ================ ============================================ ==================== ==========================
 
-The ring pair, the output unit and the ingress's two pairing controls have no
+The ring pair, the output cell and the ingress's two pairing controls have no
 testbench of their own. They are tested through the top-level cases above
 (skews, absent and ended streams, credit pauses, the smallest and widest
 frames).

@@ -228,7 +228,7 @@ Module                  Kept inside
 ======================= ==================================================
 stn_ring_store          each of the three row rings
 stn_ring_sched          each of the three row rings
-stn_credit_fifo         stn_dm_out
+stn_credit_fifo         stn_stream_out
 stn_dm_chroma_tap       stn_dm_chroma_pixel (25 taps)
 stn_dm_chroma_norm      stn_dm_chroma_pixel (two, for Cr and Cb)
 stn_dm_chroma_pixel     stn_dm_chroma (one per pixel of the beat)
@@ -238,7 +238,7 @@ stn_ingress             stn_dm_top
 stn_dm_green            stn_dm_top
 stn_dm_rb               stn_dm_top
 stn_dm_chroma           stn_dm_top
-stn_dm_out              stn_dm_top
+stn_stream_out          stn_dm_top
 ======================= ==================================================
 
 Each module is proved against its RTL before the module that holds it, with

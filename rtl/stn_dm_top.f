@@ -7,6 +7,7 @@ rtl/common/stn_recip.v
 rtl/common/stn_lut_interp.v
 rtl/common/stn_ratio.v
 rtl/common/stn_credit_fifo.v
+rtl/common/stn_stream_out.v
 rtl/common/stn_ring_store.v
 rtl/common/stn_ring_sched.v
 rtl/common/stn_ring.v
@@ -22,5 +23,4 @@ rtl/units/stn_dm_chroma_tap.v
 rtl/units/stn_dm_chroma_pixel.v
 rtl/units/stn_dm_chroma_norm.v
 rtl/units/stn_dm_chroma.v
-rtl/units/stn_dm_out.v
 rtl/stn_dm_top.v

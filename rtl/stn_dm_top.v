@@ -435,21 +435,22 @@ module stn_dm_top #(
         .chroma_flag (chroma_flag)
     );
 
-    stn_dm_out #(
-        .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-        .MAX_WIDTH       (MAX_WIDTH)
+    stn_stream_out #(
+        .DATA_W(DM_OUT_W),
+        .DEPTH (DM_OUT_DEPTH),
+        .FLAGS (1)
     ) u_out (
         .clk           (clk),
         .rst_n         (rst_sync_n),
         .ring_issue    (chroma_ring_issue),
         .out_credit    (out_credit),
-        .chroma_valid  (chroma_valid),
-        .chroma_data   (chroma_data),
-        .chroma_ctx    (chroma_ctx),
-        .chroma_sof    (chroma_sof),
-        .chroma_eol    (chroma_eol),
-        .chroma_eof    (chroma_eof),
-        .chroma_flag   (chroma_flag),
+        .in_valid      (chroma_valid),
+        .in_data       (chroma_data),
+        .in_ctx        (chroma_ctx),
+        .in_sof        (chroma_sof),
+        .in_eol        (chroma_eol),
+        .in_eof        (chroma_eof),
+        .in_flags      (chroma_flag),
         .m_axis_tvalid (m_axis_tvalid),
         .m_axis_tready (m_axis_tready),
         .m_axis_tdata  (m_axis_tdata),
@@ -457,7 +458,7 @@ module stn_dm_top #(
         .m_axis_tlast  (m_axis_tlast),
         .out_frame_done(out_frame_done),
         .out_done_ctx  (out_done_ctx),
-        .out_row_flag  (out_row_flag),
+        .out_row_flags (out_row_flag),
         .out_flag_ctx  (out_flag_ctx)
     );
 

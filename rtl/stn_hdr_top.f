@@ -5,6 +5,7 @@ rtl/common/stn_ram_sp.v
 rtl/common/stn_ring_store.v
 rtl/common/stn_ring_sched.v
 rtl/common/stn_credit_fifo.v
+rtl/common/stn_stream_out.v
 rtl/common/stn_rcp_rom.v
 rtl/common/stn_recip.v
 rtl/common/stn_lut_interp.v
@@ -19,5 +20,4 @@ rtl/units/stn_hdr_motion_box.v
 rtl/units/stn_hdr_motion.v
 rtl/units/stn_hdr_merge_lane.v
 rtl/units/stn_hdr_merge.v
-rtl/units/stn_hdr_out.v
 rtl/stn_hdr_top.v

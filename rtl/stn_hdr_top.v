@@ -391,22 +391,22 @@ module stn_hdr_top #(
     );
 
     // OUTPUT
-    stn_hdr_out #(
-        .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-        .MAX_WIDTH       (MAX_WIDTH)
+    stn_stream_out #(
+        .DATA_W(HDR_OUT_W),
+        .DEPTH (HDR_OUT_DEPTH),
+        .FLAGS (2)
     ) u_out (
         .clk           (clk),
         .rst_n         (rst_sync_n),
         .ring_issue    (ring_issue),
         .out_credit    (out_credit),
-        .merge_valid   (merge_valid),
-        .merge_data    (merge_data),
-        .merge_ctx     (merge_ctx),
-        .merge_sof     (merge_sof),
-        .merge_eol     (merge_eol),
-        .merge_eof     (merge_eof),
-        .merge_hg_flag (merge_hg_flag),
-        .merge_lg_flag (merge_lg_flag),
+        .in_valid      (merge_valid),
+        .in_data       (merge_data),
+        .in_ctx        (merge_ctx),
+        .in_sof        (merge_sof),
+        .in_eol        (merge_eol),
+        .in_eof        (merge_eof),
+        .in_flags      ({merge_lg_flag, merge_hg_flag}),
         .m_axis_tvalid (m_axis_tvalid),
         .m_axis_tready (m_axis_tready),
         .m_axis_tdata  (m_axis_tdata),

@@ -5,11 +5,6 @@ bind stn_dm_top stn_dm_top_chk #(
 ) u_top_chk (.*);
 
 // PORT CHECKERS OF THE UNITS AND CELLS
-bind stn_dm_out stn_dm_out_port_chk #(
-    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-    .MAX_WIDTH       (MAX_WIDTH)
-) u_out_port_chk (.*);
-
 bind stn_ring stn_dm_ring_port_chk #(
     .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
     .MAX_WIDTH       (MAX_WIDTH),

@@ -39,18 +39,6 @@ bind stn_hdr_top stn_hdr_ring_chk #(
     .merge_eof       (merge_eof)
 );
 
-bind stn_hdr_out stn_hdr_out_chk #(
-    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-    .MAX_WIDTH       (MAX_WIDTH)
-) u_out_chk (.*);
-
-bind stn_credit_fifo stn_credit_fifo_chk #(
-    .DATA_W        (DATA_W),
-    .DEPTH         (DEPTH),
-    .MAX_ARRAY_BITS(MAX_ARRAY_BITS),
-    .LEVEL_W       (LEVEL_W)
-) u_fifo_chk (.*);
-
 bind stn_ram_sp stn_dm_ram_chk #(
     .DATA_W(DATA_W),
     .DEPTH (DEPTH),

@@ -44,22 +44,21 @@ UNIT_TESTS = {
     "stn_dm_rb": "unit/dm_color",
     "stn_dm_stage_side": "unit/dm_color",
     "stn_dm_chroma": "unit/dm_chroma",
-    "stn_dm_out": "unit/dm_chroma",
     "stn_dm_regs": "dm_illegal_geometry_twice",
     "stn_hdr_pair": "hdr_late_partner_inside",
     "stn_hdr_ring": "hdr_small_frames",
     "stn_hdr_motion": "unit/hdr_dsp",
     "stn_hdr_merge": "unit/hdr_dsp",
-    "stn_hdr_out": "hdr_long_stalls",
     "stn_hdr_regs": "hdr_illegal_geometry",
+    "stn_stream_out": "unit/dm_chroma",
 }
 
-# Common cells drawn under the demosaic unit whose test exercises them
+# Common cells drawn under the unit or cell whose test exercises them
 CELL_UNITS = {
     "stn_ring": "stn_dm_ring",
     "stn_ring_store": "stn_dm_ring",
     "stn_ring_sched": "stn_dm_ring",
-    "stn_credit_fifo": "stn_dm_out",
+    "stn_credit_fifo": "stn_stream_out",
 }
 
 

@@ -9,5 +9,6 @@ dv/checkers/stn_hdr_dsp_chk.sv
 dv/checkers/stn_credit_fifo_chk.sv
 dv/checkers/stn_dm_ram_chk.sv
 dv/checkers/stn_hdr_ring_chk.sv
-dv/checkers/stn_hdr_out_chk.sv
+dv/checkers/stn_stream_out_chk.sv
 dv/checkers/stn_hdr_ring_bind.sv
+dv/checkers/stn_stream_out_bind.sv

@@ -32,7 +32,7 @@ localparam DM_MIN_FULL_H    = 12;                        // shortest frame at fu
 localparam DM_MAX_STAGE_LAT = 40;                        // full rate needs W/P at least this
 
 // OUTPUT
-localparam DM_OUT_DEPTH     = 40;                        // beats, stn_dm_out FIFO in flops
+localparam DM_OUT_DEPTH     = 40;                        // beats, output FIFO in flops
 
 // GRADIENTS AND WEIGHTS
 localparam DM_GRAD_W        = PIX_W + 2;                 // gH, gV, dD1, dD2 and T

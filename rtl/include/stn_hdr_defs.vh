@@ -21,8 +21,7 @@ localparam HDR_WIN_W         = HDR_WIN_ROWS * HDR_RAW_BEAT_W;  // one stream
 localparam HDR_WORD_BEATS    = (RAM_WORD_W >= 2 * HDR_RAW_BEAT_W) ? RAM_WORD_W / HDR_RAW_BEAT_W : 1;
 localparam HDR_ROW_WORDS     = (HDR_ROW_BEATS + HDR_WORD_BEATS - 1) / HDR_WORD_BEATS;
 
-// WEIGHTS AND OUTPUT ENTRIES
+// WEIGHTS
 localparam HDR_WM_BEAT_W     = HDR_PPC * HDR_WEIGHT_W;    // wm per pixel, equal within a quad
-localparam HDR_OUT_ENTRY_W   = HDR_OUT_W + 6;             // {lg flag, hg flag, ctx, eof, eol, sof, data}
 
 /* verilator lint_on UNUSEDPARAM */

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/unit
 rtl/common/stn_credit_fifo.v
+rtl/common/stn_stream_out.v
 rtl/common/stn_rcp_rom.v
 rtl/common/stn_recip.v
 rtl/common/stn_lut_interp.v
@@ -11,8 +12,7 @@ rtl/units/stn_dm_chroma_tap.v
 rtl/units/stn_dm_chroma_norm.v
 rtl/units/stn_dm_chroma_pixel.v
 rtl/units/stn_dm_chroma.v
-rtl/units/stn_dm_out.v
-dv/checkers/stn_dm_out_chk.sv
+dv/checkers/stn_stream_out_chk.sv
 dv/checkers/stn_credit_fifo_chk.sv
-dv/checkers/stn_dm_out_bind.sv
+dv/checkers/stn_stream_out_bind.sv
 dv/unit/dm_chroma/tb_dm_chroma.sv

@@ -1,19 +1,20 @@
-// Output FIFO of the demosaic with per-beat credits to the chroma ring and the output framing.
-module stn_dm_out #(
-    parameter PIXELS_PER_CLOCK = 4,
-    parameter MAX_WIDTH        = 4096
+// Output FIFO with per-beat credits to the read schedule, and the AXI4-Stream framing.
+module stn_stream_out #(
+    parameter DATA_W = 48,
+    parameter DEPTH  = 40,
+    parameter FLAGS  = 1
 ) (
     clk,
     rst_n,
     ring_issue,
     out_credit,
-    chroma_valid,
-    chroma_data,
-    chroma_ctx,
-    chroma_sof,
-    chroma_eol,
-    chroma_eof,
-    chroma_flag,
+    in_valid,
+    in_data,
+    in_ctx,
+    in_sof,
+    in_eol,
+    in_eof,
+    in_flags,
     m_axis_tvalid,
     m_axis_tready,
     m_axis_tdata,
@@ -21,36 +22,34 @@ module stn_dm_out #(
     m_axis_tlast,
     out_frame_done,
     out_done_ctx,
-    out_row_flag,
+    out_row_flags,
     out_flag_ctx
 );
 
-    `include "stn_dm_defs.vh"
-
-    localparam META_W = 5;  // {flag, ctx, eof, eol, sof}
-    localparam ENTRY_W = DM_OUT_W + META_W;
-    localparam LEVEL_W = $clog2(DM_OUT_DEPTH + 1);
+    localparam META_W = FLAGS + 4;  // {flags, ctx, eof, eol, sof}
+    localparam ENTRY_W = DATA_W + META_W;
+    localparam LEVEL_W = $clog2(DEPTH + 1);
 
     // PORTS
     input wire clk;
     input wire rst_n;
     input wire ring_issue;
     output wire out_credit;
-    input wire chroma_valid;
-    input wire [DM_OUT_W-1:0] chroma_data;
-    input wire chroma_ctx;
-    input wire chroma_sof;
-    input wire chroma_eol;
-    input wire chroma_eof;
-    input wire chroma_flag;
+    input wire in_valid;
+    input wire [DATA_W-1:0] in_data;
+    input wire in_ctx;
+    input wire in_sof;
+    input wire in_eol;
+    input wire in_eof;
+    input wire [FLAGS-1:0] in_flags;
     output wire m_axis_tvalid;
     input wire m_axis_tready;
-    output wire [DM_OUT_W-1:0] m_axis_tdata;
+    output wire [DATA_W-1:0] m_axis_tdata;
     output wire m_axis_tuser;
     output wire m_axis_tlast;
     output wire out_frame_done;
     output wire out_done_ctx;
-    output wire out_row_flag;
+    output wire [FLAGS-1:0] out_row_flags;
     output wire out_flag_ctx;
 
     // FIFO
@@ -64,14 +63,14 @@ module stn_dm_out #(
 
     stn_credit_fifo #(
         .DATA_W(ENTRY_W),
-        .DEPTH (DM_OUT_DEPTH)
+        .DEPTH (DEPTH)
     ) u_fifo (
         .clk       (clk),
         .rst_n     (rst_n),
         .in_reserve(ring_issue),
         .in_credit (out_credit),
-        .in_valid  (chroma_valid),
-        .in_data   ({chroma_flag, chroma_ctx, chroma_eof, chroma_eol, chroma_sof, chroma_data}),
+        .in_valid  (in_valid),
+        .in_data   ({in_flags, in_ctx, in_eof, in_eol, in_sof, in_data}),
         .out_valid (m_axis_tvalid),
         .out_ready (m_axis_tready),
         .out_data  ({head, m_axis_tdata}),
@@ -83,15 +82,16 @@ module stn_dm_out #(
     wire head_eol = head[1];
     wire head_eof = head[2];
     wire head_ctx = head[3];
-    wire head_flag = head[4];
+    wire [FLAGS-1:0] head_flags = head[4+:FLAGS];
     wire pop = m_axis_tvalid && m_axis_tready;
+    wire row_done = pop && head_eol;
 
     // OUTPUT FRAMING
     assign m_axis_tuser   = m_axis_tvalid && head_sof;
     assign m_axis_tlast   = m_axis_tvalid && head_eol;
     assign out_frame_done = pop && head_eof;
     assign out_done_ctx   = out_frame_done && head_ctx;
-    assign out_row_flag   = pop && head_eol && head_flag;
-    assign out_flag_ctx   = out_row_flag && head_ctx;
+    assign out_row_flags  = {FLAGS{row_done}} & head_flags;
+    assign out_flag_ctx   = (out_row_flags != {FLAGS{1'b0}}) && head_ctx;
 
 endmodule

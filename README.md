@@ -53,7 +53,7 @@ lower gradient, red and blue are rebuilt from color differences, and the
 differences are smoothed by an edge-preserving chroma filter.
 
 ```
- s_axis ──► stn_ingress ──► raw ring ──► stn_dm_green ──► interp ring ──► stn_dm_rb ──► chroma ring ──► stn_dm_chroma ──► stn_dm_out ──► m_axis
+ s_axis ──► stn_ingress ──► raw ring ──► stn_dm_green ──► interp ring ──► stn_dm_rb ──► chroma ring ──► stn_dm_chroma ──► stn_stream_out ──► m_axis
  APB ◄──► stn_dm_regs (registers, two frame contexts, interrupts, statistics) ──► every unit
 ```
 
@@ -95,7 +95,7 @@ object is never drawn from two captures.
 
 ```
  s_hg_axis ──► stn_ingress (HG) ──► HG ring ──┐                      ┌──► stn_hdr_motion ── wm ──┐
-                                              ├── one read schedule ─┤                           ├──► stn_hdr_merge ──► stn_hdr_out ──► m_axis
+                                              ├── one read schedule ─┤                           ├──► stn_hdr_merge ──► stn_stream_out ──► m_axis
  s_lg_axis ──► stn_ingress (LG) ──► LG ring ──┘   (stn_hdr_ring)     └──► center pixels ─────────┘
  APB ◄──► stn_hdr_regs (registers, pairing of the streams, two frame contexts, interrupts, statistics) ──► every unit
 ```
@@ -119,7 +119,7 @@ object is never drawn from two captures.
   lead by two rows with no stall. The line delay is 3 rows plus 38 clocks after the later
   stream's row, plus a frame start wait of 0 to 4 clocks (2 when LG joins HG's pair with no
   gap).
-- The demosaic's credit FIFO cell at the output, so backpressure pauses the ring reads and never
+- The output cell of the demosaic (`stn_stream_out`), so backpressure pauses the ring reads and never
   stalls a pipeline. Full rate for back-to-back pairs with no blanking when W/P ≥ 21.
 - The shared ingress on each stream, with its two pairing controls, so the same recovery from
   short and long lines, missing and early start of frame and illegal geometry. APB4 registers
