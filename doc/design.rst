@@ -507,6 +507,7 @@ stn_ratio           the RATIO product and rounded shift, in two stages, for the 
                     every tap of the spatial filter and the demosaic's chroma filter
 stn_stream_out      output FIFO with per-beat credits and the AXI4-Stream framing of the
                     demosaic and the HDR merge
+stn_regs_lut        one lookup table of a register unit, with an optional ceiling
 =================== ===========================================================================
 
 The arithmetic cells have no reset, no build parameters and a fixed latency,
@@ -556,3 +557,11 @@ out_row_flags      out   FLAGS     pulses in the cycle the last beat of a row is
                                    its flags
 out_flag_ctx       out   1         with any bit of ``out_row_flags``
 ================== ===== ========= ==========================================================
+
+``stn_regs_lut #(ENTRIES, WIDTH, FIRST, LIMIT)`` holds ENTRIES values of
+WIDTH bits at the word addresses FIRST to FIRST + ENTRIES − 1, each written
+through ``wmask`` and read back zero-extended on ``read_data`` with
+``read_hit``. With LIMIT above zero, a merged value above LIMIT is stored as
+LIMIT. Its ports are ``clk``, ``rst_n``, ``write_en``, ``word``, ``wdata``,
+``wmask``, ``values`` (ENTRIES x WIDTH, entry k at [k·WIDTH +: WIDTH]),
+``read_hit`` and ``read_data``.

@@ -454,9 +454,9 @@ The implementation settles these details of the timings above:
 
 The pairing state is in ``stn_hdr_pair``, with one ``stn_hdr_pair_stream``
 per stream for its answers, owed frame ends, open frames, rows of the newest
-pair and silence count. The SAT, NOISE and MOTION tables are
-``stn_hdr_regs_lut`` instances, which apply the 1024 ceiling of SAT and
-MOTION after the byte lanes are merged.
+pair and silence count. The SAT, NOISE and MOTION tables are instances of
+the common table cell ``stn_regs_lut``. SAT and MOTION are built with LIMIT =
+1024, which applies the ceiling after the byte lanes are merged.
 
 Frame contexts
 --------------

@@ -18,5 +18,5 @@ prep -top stn_dm_regs_props
 [files]
 include ../rtl/include
 ../rtl/units/stn_dm_regs.v
-../rtl/units/stn_regs_lut.v
+../rtl/common/stn_regs_lut.v
 stn_dm_regs_props.sv

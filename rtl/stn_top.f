@@ -6,6 +6,7 @@ rtl/common/stn_rcp_rom.v
 rtl/common/stn_recip.v
 rtl/common/stn_lut_interp.v
 rtl/common/stn_ratio.v
+rtl/common/stn_regs_lut.v
 rtl/units/stn_band.v
 rtl/units/stn_band_cur.v
 rtl/units/stn_band_fetch.v
@@ -23,7 +24,6 @@ rtl/units/stn_refrd.v
 rtl/units/stn_refrd_ar.v
 rtl/units/stn_refrd_unpack.v
 rtl/units/stn_regs.v
-rtl/units/stn_regs_lut.v
 rtl/units/stn_snr.v
 rtl/units/stn_snr_delay.v
 rtl/units/stn_snr_norm.v

@@ -256,7 +256,7 @@ module stn_hdr_regs #(
     wire [31:0] noise_rdata;
     wire [31:0] motion_rdata;
 
-    stn_hdr_regs_lut #(
+    stn_regs_lut #(
         .ENTRIES(HDR_SAT_N),
         .WIDTH  (HDR_SAT_WW),
         .FIRST  (W_SAT),
@@ -273,7 +273,7 @@ module stn_hdr_regs #(
         .read_data(sat_rdata)
     );
 
-    stn_hdr_regs_lut #(
+    stn_regs_lut #(
         .ENTRIES(HDR_NOISE_N),
         .WIDTH  (HDR_NOISE_WW),
         .FIRST  (W_NOISE),
@@ -290,7 +290,7 @@ module stn_hdr_regs #(
         .read_data(noise_rdata)
     );
 
-    stn_hdr_regs_lut #(
+    stn_regs_lut #(
         .ENTRIES(HDR_MOTION_N),
         .WIDTH  (HDR_MOTION_WW),
         .FIRST  (W_MOTION),

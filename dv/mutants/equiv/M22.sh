@@ -34,7 +34,7 @@ prep -top stn_regs_twin
 $PWD/rtl/include/stn_consts.vh
 $PWD/rtl/include/stn_defs.vh
 $PWD/rtl/units/stn_regs.v
-$PWD/rtl/units/stn_regs_lut.v
+$PWD/rtl/common/stn_regs_lut.v
 $PWD/$work/stn_regs_mutant.v
 $PWD/dv/mutants/equiv/stn_regs_twin.sv
 SBY

@@ -1,7 +1,7 @@
-// One lookup table of the HDR register file, one APB word per entry, with an optional ceiling.
-module stn_hdr_regs_lut #(
-    parameter ENTRIES = 16,
-    parameter WIDTH   = 11,
+// One lookup table of a register file, one APB word per entry with byte strobes.
+module stn_regs_lut #(
+    parameter ENTRIES = 17,
+    parameter WIDTH   = 8,
     parameter FIRST   = 64,  // word address of entry 0
     parameter LIMIT   = 0    // largest stored value, 0 for none
 ) (
