@@ -507,6 +507,8 @@ stn_ratio           the RATIO product and rounded shift, in two stages, for the 
                     every tap of the spatial filter and the demosaic's chroma filter
 stn_stream_out      output FIFO with per-beat credits and the AXI4-Stream framing of the
                     demosaic and the HDR merge
+stn_apb             APB4 access of the three register units: word decode, byte strobes,
+                    ``pready`` and the registered read data and ``pslverr``
 stn_regs_lut        one lookup table of a register unit, with an optional ceiling
 =================== ===========================================================================
 
@@ -557,6 +559,18 @@ out_row_flags      out   FLAGS     pulses in the cycle the last beat of a row is
                                    its flags
 out_flag_ctx       out   1         with any bit of ``out_row_flags``
 ================== ===== ========= ==========================================================
+
+``stn_apb`` has no parameters. It takes the APB port of its register unit
+(``psel``, ``penable``, ``pwrite``, ``paddr``, ``pstrb``, ``pprot``,
+``prdata``, ``pready``, ``pslverr``) and gives the unit the word address
+``word`` (``paddr`` without its two byte bits), ``write_en`` (the access
+phase of a write) and ``wmask`` (``pstrb`` widened to 32 bits). The unit
+returns the addressed word's value on ``read_data`` and whether the word
+exists on ``read_mapped``. Both are registered in the setup phase, so every
+access takes two cycles, ``pready`` is the synchronized reset, and
+``pslverr`` is high in the access phase of an access to an unmapped word,
+read or write. ``pprot`` is ignored. Which words are writable and how a write
+merges into a field stay in the register unit.
 
 ``stn_regs_lut #(ENTRIES, WIDTH, FIRST, LIMIT)`` holds ENTRIES values of
 WIDTH bits at the word addresses FIRST to FIRST + ENTRIES − 1, each written

@@ -11,6 +11,7 @@ rtl/common/stn_stream_out.v
 rtl/common/stn_ring_store.v
 rtl/common/stn_ring_sched.v
 rtl/common/stn_ring.v
+rtl/common/stn_apb.v
 rtl/common/stn_regs_lut.v
 rtl/units/stn_ingress.v
 rtl/units/stn_snr_delay.v

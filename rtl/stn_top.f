@@ -6,6 +6,7 @@ rtl/common/stn_rcp_rom.v
 rtl/common/stn_recip.v
 rtl/common/stn_lut_interp.v
 rtl/common/stn_ratio.v
+rtl/common/stn_apb.v
 rtl/common/stn_regs_lut.v
 rtl/units/stn_band.v
 rtl/units/stn_band_cur.v

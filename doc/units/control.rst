@@ -10,9 +10,12 @@ those of the design specification (Unit interfaces).
 ==================== ===========================================================
 Module               Contents
 ==================== ===========================================================
-``stn_regs``         APB slave, shadowed registers, snapshot, frame-start grant,
-                     contexts, per-frame accumulators, mean divider, interrupts
-``stn_regs_lut``     one lookup table with its word writes and read decode
+``stn_regs``         register map, shadowed registers, snapshot, frame-start
+                     grant, contexts, per-frame accumulators, mean divider,
+                     interrupts
+``stn_apb``          common cell: APB access phases and response
+``stn_regs_lut``     common cell: one lookup table with its word writes and read
+                     decode
 ``stn_ingress``      skid buffer, frame-start request, framing state machine,
                      output register to the band
 ``stn_tnr``          control pipeline, context selection, output FIFO, writeback
@@ -23,8 +26,9 @@ Module               Contents
 stn_regs
 --------
 
-The APB slave captures read data and the error flag in the setup cycle and
-holds them for the access cycle, so every access takes two cycles and
+The APB access is the common cell ``stn_apb``, shared with the register
+units of the demosaic and the HDR merge. It captures read data and the error
+flag in the setup cycle and holds them for the access cycle, so every access takes two cycles and
 ``pready`` is simply the synchronized reset. Writes take effect at the end of
 the access cycle. Fields narrower than a byte lane keep only their own bits,
 and ``pstrb`` masks each lane. Unmapped addresses (0x028, 0x02C and the holes

@@ -110,16 +110,10 @@ module stn_regs #(
     input wire psel;
     input wire penable;
     input wire pwrite;
-    // Byte offsets within a word are ignored.
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [APB_AW-1:0] paddr;
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [31:0] pwdata;
     input wire [3:0] pstrb;
-    // APB protection attributes carry no meaning for this block.
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [2:0] pprot;
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [31:0] prdata;
     output wire pready;
     output wire pslverr;
@@ -156,9 +150,12 @@ module stn_regs #(
     output wire irq_frame_done;
     output wire irq_error;
 
-    // BYTE LANE MERGE
-    wire [31:0] strobe_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+    // APB DECODE
+    wire [WORD_AW-1:0] word;
+    wire write_en;
+    wire [31:0] strobe_mask;
 
+    // BYTE LANE MERGE
     function [31:0] merge;
         input [31:0] old_value;
         input [31:0] new_value;
@@ -167,16 +164,6 @@ module stn_regs #(
             merge = (old_value & ~mask) | (new_value & mask);
         end
     endfunction
-
-    // APB DECODE
-    wire [WORD_AW-1:0] word = paddr[APB_AW-1:2];
-    wire access = psel && penable;
-    wire write_en = access && pwrite;
-    wire setup = psel && !penable;
-
-    // The block answers every access in its second cycle, so pready is
-    // simply the synchronized reset, low only while the block is in reset.
-    assign pready = rst_n;
 
     // SHADOWED REGISTERS
     reg [3:0] ctrl_q;
@@ -684,22 +671,23 @@ module stn_regs #(
     end
 
     // APB RESPONSE
-    // Read data and the error are captured in the setup cycle and held for
-    // the access cycle.
-    reg [31:0] prdata_q;
-    reg slverr_q;
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            prdata_q <= 32'd0;
-            slverr_q <= 1'b0;
-        end else if (setup) begin
-            prdata_q <= read_value;
-            slverr_q <= !read_mapped;
-        end
-    end
-
-    assign prdata  = prdata_q;
-    assign pslverr = slverr_q && access;
+    stn_apb u_apb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .psel       (psel),
+        .penable    (penable),
+        .pwrite     (pwrite),
+        .paddr      (paddr),
+        .pstrb      (pstrb),
+        .pprot      (pprot),
+        .prdata     (prdata),
+        .pready     (pready),
+        .pslverr    (pslverr),
+        .word       (word),
+        .write_en   (write_en),
+        .wmask      (strobe_mask),
+        .read_data  (read_value),
+        .read_mapped(read_mapped)
+    );
 
 endmodule

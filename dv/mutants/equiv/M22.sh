@@ -27,7 +27,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -I . --top stn_regs_twin stn_regs.v stn_regs_lut.v stn_regs_mutant.v stn_regs_twin.sv
+read_slang -I . --top stn_regs_twin stn_regs.v stn_regs_lut.v stn_apb.v stn_regs_mutant.v stn_regs_twin.sv
 prep -top stn_regs_twin
 
 [files]
@@ -35,6 +35,7 @@ $PWD/rtl/include/stn_consts.vh
 $PWD/rtl/include/stn_defs.vh
 $PWD/rtl/units/stn_regs.v
 $PWD/rtl/common/stn_regs_lut.v
+$PWD/rtl/common/stn_apb.v
 $PWD/$work/stn_regs_mutant.v
 $PWD/dv/mutants/equiv/stn_regs_twin.sv
 SBY

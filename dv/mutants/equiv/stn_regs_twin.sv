@@ -304,8 +304,8 @@ module stn_regs_twin #(
             assert (u_original.irq_enable_q == u_mutant.irq_enable_q);
             assert (u_original.read_value == u_mutant.read_value);
             assert (u_original.read_mapped == u_mutant.read_mapped);
-            assert (u_original.prdata_q == u_mutant.prdata_q);
-            assert (u_original.slverr_q == u_mutant.slverr_q);
+            assert (u_original.u_apb.prdata_q == u_mutant.u_apb.prdata_q);
+            assert (u_original.u_apb.slverr_q == u_mutant.u_apb.slverr_q);
         end
     end
 

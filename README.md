@@ -375,6 +375,3 @@ proof yet, so it is not part of the release.
 - HDR merge: the equivalence tool gave no answer on mutants M61 and M62 of stn_hdr_motion after
   1,549 s, so both are proved equivalent by Yosys's equivalence passes instead
   (`dv/mutants/equiv/stn_hdr_motion_equiv.sh`).
-- HDR merge: its table registers (`stn_hdr_regs_lut`) repeat the register file's table cell with a
-  ceiling on stored values, because that cell belongs to the released `stn_top` and was left as it
-  is, and the three register units each carry the same APB decode.
