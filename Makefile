@@ -33,6 +33,9 @@ P_hdr_ppc2      := PIXELS_PER_CLOCK=2
 P_hdr_width256  := MAX_WIDTH=256
 P_hdr_width8192 := MAX_WIDTH=8192
 
+# The ingress alone at the tone mapper's 16-bit pixels
+INGRESS_FILES   := rtl/common/stn_fifo.v rtl/units/stn_ingress.v
+
 .PHONY: all ci lint lint-verilator lint-slang format test elab formal coverage synth mutants clean
 
 all: lint test elab
@@ -58,6 +61,8 @@ lint-verilator:
 	  echo "verilator lint: $$b"; \
 	  verilator --lint-only -Wall -Irtl/include rtl/stn_lint.vlt -f $(HDR_RTL_LIST) $(MACROS) --top-module stn_hdr_top $$params; \
 	done
+	@echo "verilator lint: stn_ingress PIXEL_W=16"
+	@verilator --lint-only -Wall -Irtl/include rtl/stn_lint.vlt $(INGRESS_FILES) --top-module stn_ingress -GPIXEL_W=16
 
 lint-slang:
 	@set -e; for b in $(BUILDS); do \
@@ -75,6 +80,8 @@ lint-slang:
 	  echo "slang lint: $$b"; \
 	  slang -q -Irtl/include -f $(HDR_RTL_LIST) $(MACROS) --top stn_hdr_top $$params; \
 	done
+	@echo "slang lint: stn_ingress PIXEL_W=16"
+	@slang -q -Irtl/include $(INGRESS_FILES) --top stn_ingress -G PIXEL_W=16
 
 # Verible formatting of the RTL in place, with the project's settings
 format:

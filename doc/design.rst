@@ -295,7 +295,9 @@ stn_ingress
 The ingress is shared with the demosaic and the HDR merge block. The HDR
 block pairs two streams and uses the skip and frame-end controls (HDR merge
 design specification, section Ingress pairing controls), which stn_top ties
-low. With both low the ingress behaves as described here.
+low. With both low the ingress behaves as described here. Its pixel width
+PIXEL_W is 12 by default, and the three blocks build it so. A beat carries
+P·PIXEL_W bits.
 
 ================== ===== ========= ==========================================================
 Signal             Dir   Width     Meaning
@@ -312,12 +314,16 @@ regs_sof_ctx       in    1         with the ack: context of the granted frame
 regs_frame_end     in    1         pulse, end the open frame, tied low here
 ing_valid          out   1         regenerated stream to the band, exactly W x H pixels
 band_ready         in    1
-ing_data           out   12P
+ing_data           out   P·PIXEL_W
 ing_ctx            out   1
 ing_sof            out   1         first beat of a frame
 ing_eol            out   1         last beat of a row
 ing_eof            out   1         last beat of a frame
 ing_flag           out   1         with ``ing_eol``: the row is flagged
+ing_pad            out   1         the beat is zeros put in by the ingress (the rest of a short
+                                   row, or the rows after an early or forced frame end); the
+                                   padded beats of a row are always its last ones. No block of
+                                   this repository reads it
 ing_err            out   4         pulses, bit order of ERR_STATUS[3:0]
 ing_err_ctx        out   1         frame of ``ing_err``
 ing_cfg_err        out   1         pulse, a frame was dropped

@@ -148,9 +148,11 @@ module stn_dm_top #(
     // The rings with external allocation never refuse a beat, the raw ring
     // allocates on its own, only the chroma ring's reads are counted, and the
     // rings find frame ends from the geometry. The chroma filter is the same
-    // for every Bayer phase, so it takes no row parity.
+    // for every Bayer phase, so it takes no row parity. Padded input beats
+    // are taken as pixels.
     /* verilator lint_off UNUSEDSIGNAL */
     wire                          ing_eof;
+    wire                          ing_pad;
     wire                          raw_ring_free;
     wire                          raw_ring_issue;
     wire                          green_eof;
@@ -240,6 +242,7 @@ module stn_dm_top #(
         .ing_eol        (ing_eol),
         .ing_eof        (ing_eof),
         .ing_flag       (ing_flag),
+        .ing_pad        (ing_pad),
         .ing_err        (ing_err),
         .ing_err_ctx    (ing_err_ctx),
         .ing_cfg_err    (ing_cfg_err),

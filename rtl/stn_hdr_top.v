@@ -100,6 +100,12 @@ module stn_hdr_top #(
     wire                          ing_lg_cfg_err;
     wire                          ing_lg_in_frame;
 
+    // The rings take padded beats as pixels and need no mark of them.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire                          ing_hg_pad;
+    wire                          ing_lg_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // RINGS
     wire                          ring_hg_ready;
     wire                          ring_lg_ready;
@@ -251,6 +257,7 @@ module stn_hdr_top #(
         .ing_eol        (ing_hg_eol),
         .ing_eof        (ing_hg_eof),
         .ing_flag       (ing_hg_flag),
+        .ing_pad        (ing_hg_pad),
         .ing_err        (ing_hg_err),
         .ing_err_ctx    (ing_hg_err_ctx),
         .ing_cfg_err    (ing_hg_cfg_err),
@@ -284,6 +291,7 @@ module stn_hdr_top #(
         .ing_eol        (ing_lg_eol),
         .ing_eof        (ing_lg_eof),
         .ing_flag       (ing_lg_flag),
+        .ing_pad        (ing_lg_pad),
         .ing_err        (ing_lg_err),
         .ing_err_ctx    (ing_lg_err_ctx),
         .ing_cfg_err    (ing_lg_cfg_err),

@@ -111,6 +111,10 @@ module stn_top #(
     wire                          ing_err_ctx;
     wire                          ing_cfg_err;
     wire                          ing_in_frame;
+    // The band takes padded beats as pixels and needs no mark of them.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire                          ing_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // BAND
     wire                          band_fill_ready;
@@ -275,6 +279,7 @@ module stn_top #(
         .ing_eol        (ing_eol),
         .ing_eof        (ing_eof),
         .ing_flag       (ing_flag),
+        .ing_pad        (ing_pad),
         .ing_err        (ing_err),
         .ing_err_ctx    (ing_err_ctx),
         .ing_cfg_err    (ing_cfg_err),

@@ -8,3 +8,5 @@ dv/checkers/stn_me_chk.sv
 dv/checkers/stn_band_chk.sv
 dv/checkers/stn_formal_chk.sv
 dv/checkers/stn_bind.sv
+dv/checkers/stn_ingress_chk.sv
+dv/checkers/stn_ingress_bind.sv

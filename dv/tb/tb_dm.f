@@ -5,6 +5,8 @@ dv/checkers/stn_dm_top_chk.sv
 dv/checkers/stn_dm_ring_port_chk.sv
 dv/checkers/stn_dm_ram_chk.sv
 dv/checkers/stn_dm_bind.sv
+dv/checkers/stn_ingress_chk.sv
+dv/checkers/stn_ingress_bind.sv
 dv/checkers/stn_dm_regs_chk.sv
 dv/checkers/stn_dm_regs_bind.sv
 dv/checkers/stn_dm_ring_chk.sv

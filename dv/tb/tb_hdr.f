@@ -3,6 +3,8 @@
 dv/tb/tb_hdr_top.sv
 dv/checkers/stn_hdr_top_chk.sv
 dv/checkers/stn_hdr_bind.sv
+dv/checkers/stn_ingress_chk.sv
+dv/checkers/stn_ingress_bind.sv
 dv/checkers/stn_hdr_regs_chk.sv
 dv/checkers/stn_hdr_regs_bind.sv
 dv/checkers/stn_hdr_dsp_chk.sv

@@ -3,7 +3,8 @@ module stn_ingress #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
     parameter SEARCH_RANGE     = 2,
-    parameter ADDR_WIDTH       = 32
+    parameter ADDR_WIDTH       = 32,
+    parameter PIXEL_W          = 12
 ) (
     clk,
     rst_n,
@@ -28,6 +29,7 @@ module stn_ingress #(
     ing_eol,
     ing_eof,
     ing_flag,
+    ing_pad,
     ing_err,
     ing_err_ctx,
     ing_cfg_err,
@@ -36,8 +38,9 @@ module stn_ingress #(
 
     `include "stn_defs.vh"
 
+    localparam STREAM_W = PIXELS_PER_CLOCK * PIXEL_W;  // beat width, BEAT_W at 12-bit pixels
     localparam SKID_DEPTH = 16;
-    localparam SKID_W = BEAT_W + 2;
+    localparam SKID_W = STREAM_W + 2;
     localparam LEVEL_W = $clog2(SKID_DEPTH + 1);
     localparam COL_W = GROUP_AW;
     localparam PPC_SHIFT = $clog2(PPC);
@@ -60,7 +63,7 @@ module stn_ingress #(
     input wire rst_n;
     input wire s_axis_tvalid;
     output wire s_axis_tready;
-    input wire [BEAT_W-1:0] s_axis_tdata;
+    input wire [STREAM_W-1:0] s_axis_tdata;
     input wire s_axis_tuser;
     input wire s_axis_tlast;
     input wire [NUM_CTX*GEOMETRY_W-1:0] regs_geometry;
@@ -73,12 +76,13 @@ module stn_ingress #(
     input wire regs_frame_end;
     output reg ing_valid;
     input wire band_ready;
-    output reg [BEAT_W-1:0] ing_data;
+    output reg [STREAM_W-1:0] ing_data;
     output reg ing_ctx;
     output reg ing_sof;
     output reg ing_eol;
     output reg ing_eof;
     output reg ing_flag;
+    output reg ing_pad;  // zeros put in by the ingress, always a row's last beats
     output reg [3:0] ing_err;
     output reg ing_err_ctx;
     output reg ing_cfg_err;
@@ -109,9 +113,9 @@ module stn_ingress #(
         .level    (skid_level)
     );
 
-    wire head_tuser = head_word[BEAT_W+1];
-    wire head_tlast = head_word[BEAT_W];
-    wire [BEAT_W-1:0] head_data = head_word[BEAT_W-1:0];
+    wire head_tuser = head_word[STREAM_W+1];
+    wire head_tlast = head_word[STREAM_W];
+    wire [STREAM_W-1:0] head_data = head_word[STREAM_W-1:0];
 
     // INPUT-SIDE DISCARD
     // Pops every head beat up to the next tuser, apart from the frame state,
@@ -181,11 +185,12 @@ module stn_ingress #(
 
     reg pop_next;
     reg emit;
-    reg [BEAT_W-1:0] emit_data;
+    reg [STREAM_W-1:0] emit_data;
     reg emit_sof;
     reg emit_eol;
     reg emit_eof;
     reg emit_flag;
+    reg emit_pad;
     reg emit_ctx;
     reg [3:0] err_next;
     reg err_ctx_next;
@@ -201,11 +206,12 @@ module stn_ingress #(
     always @(*) begin
         pop_next     = 1'b0;
         emit         = 1'b0;
-        emit_data    = {BEAT_W{1'b0}};
+        emit_data    = {STREAM_W{1'b0}};
         emit_sof     = 1'b0;
         emit_eol     = 1'b0;
         emit_eof     = 1'b0;
         emit_flag    = 1'b0;
+        emit_pad     = 1'b0;
         emit_ctx     = frame_ctx_q;
         err_next     = 4'b0000;
         err_ctx_next = frame_ctx_q;
@@ -279,6 +285,7 @@ module stn_ingress #(
                 if (out_free) begin
                     emit      = 1'b1;
                     advance   = 1'b1;
+                    emit_pad  = 1'b1;
                     emit_sof  = fill_sof_q;
                     emit_eol  = at_eol;
                     emit_eof  = at_eof;
@@ -498,6 +505,7 @@ module stn_ingress #(
             ing_eol     <= 1'b0;
             ing_eof     <= 1'b0;
             ing_flag    <= 1'b0;
+            ing_pad     <= 1'b0;
             ing_err     <= 4'b0000;
             ing_err_ctx <= 1'b0;
             ing_cfg_err <= 1'b0;
@@ -509,6 +517,7 @@ module stn_ingress #(
                 ing_eol   <= emit_eol;
                 ing_eof   <= emit_eof;
                 ing_flag  <= emit_flag;
+                ing_pad   <= emit_pad;
             end
             ing_err     <= err_next;
             ing_err_ctx <= err_ctx_next;

@@ -1,0 +1,4 @@
+bind stn_ingress stn_ingress_chk #(
+    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+    .PIXEL_W         (PIXEL_W)
+) u_ingress_chk (.*);

@@ -145,7 +145,7 @@ object is never drawn from two captures.
 The test command is `make ci`, which runs:
 
 - `make lint`: Verilator `-Wall` and slang on the eight shipped builds of `stn_top` and the four
-  each of `stn_dm_top` and `stn_hdr_top`;
+  each of `stn_dm_top` and `stn_hdr_top`, and on `stn_ingress` alone with 16-bit pixels;
 - `make test`: the self-tests of the three reference models, then every top-level scenario, target,
   build variant and unit testbench of `dv/tests/ci.txt`, bit-exact against the reference models;
 - `make elab`: the synthesis tool's design check (no latch, loop, undriven or multiply driven net);
