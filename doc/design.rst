@@ -508,7 +508,7 @@ stn_fifo            synchronous FIFO with valid/ready on both sides
 stn_reset_sync      two-flop reset synchronizer, asynchronous assert
 stn_rcp_rom         the reciprocal table, a generated constant table
 stn_recip           NORM and RCP around the table
-stn_lut_interp      17-knot table with linear interpolation
+stn_lut_interp      table of 17 knots by default, with linear interpolation
 stn_ratio           the RATIO product and rounded shift, in two stages, for the temporal blend,
                     every tap of the spatial filter and the demosaic's chroma filter
 stn_stream_out      output FIFO with per-beat credits and the AXI4-Stream framing of the
@@ -521,13 +521,22 @@ stn_regs_lut        one lookup table of a register unit, with an optional ceilin
 The arithmetic cells have no reset, no build parameters and a fixed latency,
 which the include file repeats for the units that align with them:
 
-- ``stn_lut_interp #(ENTRY_W, OUT_W, ROUND_SHIFT)``: ports ``clk``,
-  ``table_in`` (17 x ENTRY_W, knot k at [k·ENTRY_W +: ENTRY_W]), ``index``
-  (12 bits, k = index[11:8], f = index[7:0]) and ``value`` (OUT_W bits)
-  = (256·T[k] + (T[k+1] − T[k])·f + 2^(ROUND_SHIFT−1)) >> ROUND_SHIFT, after
-  LUT_LAT clocks. SIGMA uses (12, 12, 8) before its clamp, the range weight
-  (8, 12, 4) and alpha (8, 8, 8) with knot 16 tied to zero. Saturation at
-  index 4096 is left to the caller.
+- ``stn_lut_interp #(ENTRY_W, OUT_W, ROUND_SHIFT, KNOTS, INDEX_W, FRAC_W,
+  SIGNED, EXTEND)``: ports ``clk``, ``table_in`` (KNOTS x ENTRY_W, knot k at
+  [k·ENTRY_W +: ENTRY_W]), ``index`` (INDEX_W bits, k = index >> FRAC_W,
+  f = index − k·2^FRAC_W) and ``value`` (OUT_W bits)
+  = (2^FRAC_W·T[k] + (T[k+1] − T[k])·f + 2^(ROUND_SHIFT−1)) >> ROUND_SHIFT,
+  rounded half up, after LUT_LAT clocks. The defaults (17, 12, 8, 0, 0) are
+  the cell of this block, with a 4-bit k and an 8-bit f. SIGMA uses
+  (12, 12, 8) before its clamp, the range weight (8, 12, 4) and alpha
+  (8, 8, 8) with knot 16 tied to zero. Saturation at index 4096 is left to the
+  caller. With SIGNED = 1 the knots and the value are two's complement. With
+  EXTEND = 1, k is held at KNOTS − 2 for every index past the last segment's
+  start, so f grows past 2^FRAC_W and the last segment's slope goes on, and
+  OUT_W must hold the extended values, because the value is the low OUT_W
+  bits of the result. Otherwise the index must stay below
+  (KNOTS − 1)·2^FRAC_W. The first stage registers T[k], T[k+1] − T[k] and f,
+  and the second the one product with its sum.
 - ``stn_recip #(IN_W)``: ports ``clk``, ``x`` (IN_W bits, x > 0), ``rcp``
   (18 bits, RCP(NORM(x))) and ``msb`` (MSB_W bits, msb(x)), after RECIP_LAT
   clocks.

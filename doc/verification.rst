@@ -581,7 +581,7 @@ tlast beat of a short row for ERROR.
 Unit testbenches
 ----------------
 
-Four units are also tested alone, each with stand-ins for its neighbours that
+Four units and the interpolation cell are also tested alone, the units with stand-ins for its neighbours that
 follow the row-flow rules of the design specification. A testbench drives its
 inputs on the falling clock edge and samples on the rising edge, and every
 driver thread has its own random stream seeded by ``+seed``, so a run repeats
@@ -598,10 +598,18 @@ stn_snr   model windows, two contexts interleaved      model (``unit_vectors.py 
 stn_me    model frames as current and reference pairs  model (``unit_vectors.py me``)   R 2, R 1, R 3, P 2
 stn_band  random frames 16, 20, 64 by 8, 10, 24        own computation in the bench     P 4, P 2, R 1, R 3
 stn_refrd random frames up to 4096 wide, AXI errors    own computation in the bench     MAX_READS 2, 8, 16, P 2, ADDR_WIDTH 40
+lut       random tables and tables of alternating      own computation in the bench     default, 8-bit knots, 33
+interp    extremes, random indices, knot starts and                                     signed knots, EXTEND 1
+          the ends of the index range
 ========= ============================================ ================================ ===========================
 
 The builds and the vector generation are in ``dv/unit/<unit>/unit.json``, and
-``python3 dv/run_tests.py unit/band`` runs one unit in all its builds.
+``python3 dv/run_tests.py unit/band`` runs one unit in all its builds. The
+interpolation cell's bench is ``unit/lut_interp``. Its third build is the
+tone mapper's T table (33 signed 18-bit knots, 16-bit index, 11-bit
+fraction), and its fourth the detail remap (17 unsigned 16-bit knots, 10-bit
+fraction, EXTEND 1, with a 24-bit output so that the extended values are
+compared whole).
 
 stn_snr
 ~~~~~~~
