@@ -300,6 +300,14 @@ beats of a word only holds the register. The register costs (WORD_BEATS − 1)
 beats per window row: 960 flops in the raw ring and 324 in the interp ring at
 the default build.
 
+``stn_ring_sched`` can also wait for more rows than the window reads
+(parameter LEAD, HALF by default, and never below it). Row r then starts only
+when rows up to min(r + LEAD, H − 1) are complete, while the window stays
+2·HALF + 1 rows and rows are released as above. The ring must then hold
+HALF + LEAD + 2 rows for a row to be written while one is read, and its
+row counters (CNT_W, 8 bits) allow at most 255. The demosaic builds every
+ring with LEAD = HALF.
+
 ``stn_ring_sched`` can also read several stores in lockstep (parameter RINGS).
 It then starts a row only when every ring holds the rows its window needs,
 drives one set of read controls for all of them, releases the same rows in
@@ -412,8 +420,9 @@ the low 14 bits and height above). ``band_ready`` is the raw ring's
 stn_ring
 ~~~~~~~~
 
-Parameters ROWS, HALF (K), PW (entry bits per pixel), WORD_BEATS (beats per
-row RAM word) and EXT_ALLOC (0 for the raw ring, 1 for the others).
+Parameters ROWS, HALF (K), LEAD (rows written below the center before a row
+starts, K by default), PW (entry bits per pixel), WORD_BEATS (beats per row
+RAM word) and EXT_ALLOC (0 for the raw ring, 1 for the others).
 
 ================== ===== ================= ====================================================
 Signal             Dir   Width             Meaning

@@ -4,6 +4,7 @@ module stn_ring_props #(
     parameter MAX_HEIGHT       = 16,
     parameter ROWS             = 5,
     parameter HALF             = 1,
+    parameter LEAD             = HALF,
     parameter PW               = 1,
     parameter WORD_BEATS       = 1,
     parameter EXT_ALLOC        = 1
@@ -66,6 +67,7 @@ module stn_ring_props #(
         .MAX_WIDTH       (MAX_WIDTH),
         .ROWS            (ROWS),
         .HALF            (HALF),
+        .LEAD            (LEAD),
         .PW              (PW),
         .WORD_BEATS      (WORD_BEATS),
         .EXT_ALLOC       (EXT_ALLOC)
@@ -325,6 +327,7 @@ module stn_ring_props #(
             if (ring_alloc) begin
                 assert ((plan_mask & one_hot(center_slot)) != {ROWS{1'b0}});
                 assert (done - center_count > u_dut.u_sched.plan_below);
+                assert (done - center_count > u_dut.u_sched.plan_lead);
             end
 
             // schedule state that induction needs
@@ -376,10 +379,13 @@ module stn_ring_props #(
                 assert (plan_mask == span(center_slot, u_dut.u_sched.plan_top, u_dut.u_sched.plan_below));
                 assert (u_dut.u_sched.plan_below == u_dut.u_sched.below_now);
                 assert (u_dut.u_sched.plan_last == (u_dut.u_sched.plan_left == 0));
+                assert (u_dut.u_sched.plan_lead == ((u_dut.u_sched.plan_left >= LEAD) ? LEAD :
+                                                    u_dut.u_sched.plan_left));
             end
             if (u_dut.u_sched.ready_q) begin
                 assert (u_dut.u_sched.plan_ok);
                 assert (done - center_count > u_dut.u_sched.plan_below);
+                assert (done - center_count > u_dut.u_sched.plan_lead);
             end
 
             // reachability

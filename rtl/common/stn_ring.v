@@ -4,6 +4,7 @@ module stn_ring #(
     parameter MAX_WIDTH        = 4096,
     parameter ROWS             = 8,
     parameter HALF             = 2,
+    parameter LEAD             = HALF,  // rows below the center written before it starts
     parameter PW               = 12,
     parameter WORD_BEATS       = 1,
     parameter EXT_ALLOC        = 0
@@ -120,6 +121,7 @@ module stn_ring #(
         .MAX_WIDTH       (MAX_WIDTH),
         .ROWS            (ROWS),
         .HALF            (HALF),
+        .LEAD            (LEAD),
         .WORD_BEATS      (WORD_BEATS),
         .RINGS           (1)
     ) u_sched (

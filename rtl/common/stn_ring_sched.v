@@ -4,6 +4,7 @@ module stn_ring_sched #(
     parameter MAX_WIDTH        = 4096,
     parameter ROWS             = 8,
     parameter HALF             = 2,
+    parameter LEAD             = HALF,  // rows below the center written before it starts
     parameter WORD_BEATS       = 1,
     parameter RINGS            = 1
 ) (
@@ -40,6 +41,7 @@ module stn_ring_sched #(
     localparam WORD_AW = $clog2(ROW_WORDS);
     localparam WINDOW_ROWS = 2 * HALF + 1;
     localparam REL_W = $clog2(HALF + 2);
+    localparam LEAD_W = $clog2(LEAD + 2);
     localparam P_SHIFT = $clog2(PIXELS_PER_CLOCK);
     localparam [REL_W-1:0] HALF_R = HALF[REL_W-1:0];
     localparam [REL_W-1:0] ALL_R = HALF_R + 1'b1;  // rows left at the end of a frame
@@ -119,7 +121,10 @@ module stn_ring_sched #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // ROW DESCRIPTOR
+    // With LEAD above HALF only the checkers read it.
+    /* verilator lint_off UNUSEDSIGNAL */
     reg     [           REL_W-1:0] plan_below;  // rows below the center that the window reads
+    /* verilator lint_on UNUSEDSIGNAL */
     reg     [            ROWS-1:0] plan_mask;
     reg     [WINDOW_ROWS*ROWS-1:0] plan_sel;
     reg     [           REL_W-1:0] plan_release;
@@ -163,15 +168,17 @@ module stn_ring_sched #(
     end
 
     // RING READINESS
-    // Every ring must hold the rows below the center that the window reads.
-    wire [RINGS-1:0] rings_ready;
+    // Every ring must hold LEAD rows below the center, or the frame's rows below it
+    // where fewer are left.
+    wire [ RINGS-1:0] rings_ready;
+    wire [LEAD_W-1:0] plan_lead;
 
     genvar ring;
     generate
         for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_ring
             wire [CNT_W-1:0] ring_ahead = rows_done[ring*CNT_W+:CNT_W] - plan_center;
 
-            assign rings_ready[ring] = (ring_ahead > {{(CNT_W - REL_W) {1'b0}}, plan_below});
+            assign rings_ready[ring] = (ring_ahead > {{(CNT_W - LEAD_W) {1'b0}}, plan_lead});
 
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
@@ -206,6 +213,30 @@ module stn_ring_sched #(
     assign sched_rd_req     = {ROWS{ring_issue && word_start}} & (active ? stream_mask : plan_mask);
     assign sched_word_start = word_start;
     assign sched_release    = row_end ? stream_release : {REL_W{1'b0}};
+
+    // LEAD ROWS
+    // At LEAD = HALF the rows to wait for are those of the window.
+    generate
+        if (LEAD == HALF) begin : g_lead_window
+            assign plan_lead = plan_below;
+        end else begin : g_lead_ahead
+            localparam [LEAD_W-1:0] LEAD_L = LEAD[LEAD_W-1:0];
+            localparam [HEIGHT_W-1:0] LEAD_H = LEAD[HEIGHT_W-1:0];
+
+            reg  [LEAD_W-1:0] lead_q;
+            wire [LEAD_W-1:0] lead_now = (plan_left >= LEAD_H) ? LEAD_L : plan_left[LEAD_W-1:0];
+
+            assign plan_lead = lead_q;
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    lead_q <= {LEAD_W{1'b0}};
+                end else if (!start && frame_ok && !plan_ok) begin
+                    lead_q <= lead_now;
+                end
+            end
+        end
+    endgenerate
 
     // PLAN PIPELINE
     always @(posedge clk or negedge rst_n) begin
