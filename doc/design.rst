@@ -295,7 +295,9 @@ stn_ingress
 The ingress is shared with the demosaic and the HDR merge block. The HDR
 block pairs two streams and uses the skip and frame-end controls (HDR merge
 design specification, section Ingress pairing controls), which stn_top ties
-low. With both low the ingress behaves as described here. Its pixel width
+low. With both low the ingress behaves as described here. Its consumer may
+hold ``band_ready`` low only at the first beat of a row, because a granted
+frame start does not test the output register. Its pixel width
 PIXEL_W is 12 by default, and the three blocks build it so. A beat carries
 P·PIXEL_W bits.
 

@@ -398,8 +398,10 @@ the HDR checkers was hit. One branch of the pairing unit that coverage showed
 unreached could not be reached by construction (an opening stream never owes
 a padded frame), so it was removed and a_opener_owes_none asserts the reason.
 One branch of the shared ingress, a pairing frame end in the same clock as the
-open frame's last beat, is never reached, because the case builder cannot
-time a stream held by its full ring to the clock.
+open frame's last beat, is never reached. It can happen when a stream's
+silence count ends in the clock in which its last beat of the frame leaves the
+ingress, but the count runs only while the other stream is held by its full
+ring, and the case builder cannot time that hold to the clock.
 
 The mutant table has 16 HDR rows, M61 to M76, drawn once with the seed name
 hdr over the HDR units, eight in control logic and eight in data. Thirteen

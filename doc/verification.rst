@@ -770,13 +770,21 @@ only, stn_top reaches 1960/1964 lines (99.8 %) and 881/888 branches
 (99.2 %); the ingress has grown by its two pairing controls. Five exclusions
 fall in stn_top's own files and the reciprocal table's in the common group.
 
-The stn_top points never reached are two ingress branches (the granted first
-beat of a frame waiting for ``out_free``, and a cycle without a beat while a
-long line is discarded) and the REF_BASE0_HI and REF_BASE1_HI registers at
-``ADDR_WIDTH`` 32. A frame granted while the output is backpressured, a
-discard with the source idle for a cycle, and accesses of both HI registers
-in a top-level ``ADDR_WIDTH`` 40 build would close them. The HDR merge's
-misses are listed in its verification notes.
+Two ingress branches that no test reached are closed. A cycle without a beat
+while a long line is discarded is reached by the last frame of
+long_line_discards, whose source sends at half rate. A granted first beat
+waiting for the output register cannot happen, so the branch is removed. With
+no open frame the register holds at most a frame's last beat, never the first
+beat of a row (a legal row has four beats or more), and every consumer keeps
+``band_ready`` high from a row's first beat to its last (the band's and the
+rings' ready is high while a row is open). ``stn_ingress_chk`` asserts both
+the consumer's rule (a_ready_in_row) and that a granted frame start finds the
+output free (a_granted_start_free), in the benches of all three blocks.
+
+The stn_top points never reached are the REF_BASE0_HI and REF_BASE1_HI
+registers at ``ADDR_WIDTH`` 32. Accesses of both in a top-level
+``ADDR_WIDTH`` 40 build would close them. The HDR merge's misses are listed
+in its verification notes.
 
 Gate level and equivalence
 --------------------------

@@ -9,7 +9,8 @@ module stn_ingress_chk #(
     band_ready,
     ing_data,
     ing_eol,
-    ing_pad
+    ing_pad,
+    idle_granted
 );
 
     // Assertions sample the reset synchronously through disable iff, which is intended.
@@ -24,6 +25,7 @@ module stn_ingress_chk #(
     input wire [STREAM_W-1:0] ing_data;
     input wire ing_eol;
     input wire ing_pad;
+    input wire idle_granted;  // no open frame, and the head beat is granted a frame
 
     wire accept = ing_valid && band_ready;
 
@@ -49,6 +51,17 @@ module stn_ingress_chk #(
     a_pad_suffix :
     assert property (@(posedge clk) disable iff (!rst_n) ing_valid && row_padded |-> ing_pad)
     else $error("stn_ingress: a beat of the stream follows padding in the same row");
+
+    // CONSUMER
+    // The consumer may refuse only a row's first beat. The ingress relies on it to
+    // start a granted frame without a test of its output register.
+    a_ready_in_row :
+    assert property (@(posedge clk) disable iff (!rst_n) ing_valid && row_open |-> band_ready)
+    else $error("stn_ingress: band_ready low within a row");
+
+    a_granted_start_free :
+    assert property (@(posedge clk) disable iff (!rst_n) idle_granted |-> !ing_valid || band_ready)
+    else $error("stn_ingress: a granted frame start waits for the output register");
 
     // COVERS
     c_pad_row_end :

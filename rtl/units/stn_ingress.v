@@ -231,8 +231,10 @@ module stn_ingress #(
                         grant_take   = 1'b1;
                         cfg_err_next = 1'b1;
                         fstate_next  = F_DROP;
-                    end else if (out_free) begin
-                        // A beat without tuser here always starts a missing-SOF frame.
+                    end else begin
+                        // The output is always free here, because an idle ingress holds at
+                        // most a frame's last beat and the consumer takes every beat after a
+                        // row's first. A beat without tuser starts a missing-SOF frame.
                         pop_next                  = 1'b1;
                         grant_take                = 1'b1;
                         frame_start               = 1'b1;

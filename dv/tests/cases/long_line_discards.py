@@ -1,7 +1,7 @@
 def build(s):
     width, height = 64, 24
     s.program(width, height)
-    frames = s.moving_frames(6, height, width, [(0, 2)], noise=20)
+    frames = s.moving_frames(7, height, width, [(0, 2)], noise=20)
     gaps = s.rng("discard gaps")
     s.frame(frames[0])
     # Row 5 runs on without tlast, with input gaps, and the next frame's tuser
@@ -15,5 +15,7 @@ def build(s):
     # The first row is one beat long.
     s.frame(frames[4], short={0: 1})
     s.frame(frames[5])
+    # At half rate the discard of a long row finds no beat in every other clock.
+    s.frame(frames[6], gap=1, long={7: (4, True)})
     s.drain()
     s.check_results()

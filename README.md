@@ -348,10 +348,9 @@ proof yet, so it is not part of the release.
 - The vectors of a block row that contains a flagged input row are searched on its zero-padded data.
   Rows inside the flag footprint are spatial-only; other rows of that block row blend with those
   vectors, limited by the motion table's fallback.
-- Three branches of the shared ingress are never reached by a test: a granted first beat waiting
-  for the output, a cycle without a beat while a long line is discarded, and a pairing frame end
-  in the same clock as the open frame's last beat. The HDR case builder cannot time a stream held
-  by its full ring to the clock, so it cannot place the last one.
+- One branch of the shared ingress is never reached by a test: a pairing frame end in the same
+  clock as the open frame's last beat. The HDR case builder cannot time a stream held by its full
+  ring to the clock, so it cannot place it.
 - Demosaic: the chroma ring's 168-bit beat fits only once into a 256-bit word, so its 44 macros
   use 66% of their bits (design specification, Row RAM packing).
 - Demosaic: the scene with four times the color content of the CPSNR case's edge scenes, which
