@@ -78,7 +78,7 @@ DM_PNR_P_ppc2    := $(P_dm_ppc2)
 DM_PNR_P_units   := $(P_dm_default)
 DM_UNIT_CELLS    := stn_ring_store stn_ring_sched stn_credit_fifo
 DM_UNIT_PIECES   := stn_dm_chroma_tap stn_dm_chroma_norm stn_dm_chroma_pixel
-DM_UNITS         := stn_dm_regs stn_ingress stn_ring stn_dm_green stn_dm_rb stn_dm_chroma stn_dm_out
+DM_UNITS         := stn_dm_regs stn_ingress stn_ring stn_dm_green stn_dm_rb stn_dm_chroma stn_stream_out
 DM_PNR_K_units   := $(DM_UNIT_CELLS) $(DM_UNIT_PIECES) $(DM_UNITS)
 
 ifeq ($(PNR_DESIGN),stn_top)
@@ -203,7 +203,7 @@ LEC_BOXES_stn_snr_pixel := stn_snr_tap stn_snr_norm
 LEC_BOXES_stn_snr       := stn_snr_pixel
 LEC_BOXES_stn_tnr       := stn_tnr_lane
 LEC_BOXES_stn_ring             := stn_ring_store stn_ring_sched
-LEC_BOXES_stn_dm_out           := stn_credit_fifo
+LEC_BOXES_stn_stream_out       := stn_credit_fifo
 LEC_BOXES_stn_dm_chroma_pixel  := stn_dm_chroma_tap stn_dm_chroma_norm
 LEC_BOXES_stn_dm_chroma        := stn_dm_chroma_pixel
 LEC_BOXES_stn_dm_top           := $(DM_UNITS)
