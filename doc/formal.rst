@@ -165,7 +165,11 @@ stn_ring/interp_w1       ROWS 5, HALF 1, EXT_ALLOC 1, WORD_BEATS 1 induction, 4 
 stn_ring/interp_w2       ROWS 5, HALF 1, EXT_ALLOC 1, WORD_BEATS 2 induction, 4 proved  3.5 s
 stn_ring/raw_w1          ROWS 8, HALF 2, EXT_ALLOC 0, WORD_BEATS 1 induction, 4 proved  5.4 s
 stn_ring/raw_w3          ROWS 8, HALF 2, EXT_ALLOC 0, WORD_BEATS 3 induction, 4 proved  5.1 s
+stn_ring/lead_w1         ROWS 6, HALF 1, LEAD 3, EXT_ALLOC 0       induction, 4 proved  11.1 s
+stn_ring/lead_w2         ROWS 6, HALF 1, LEAD 3, EXT_ALLOC 1,      induction, 4 proved  9.8 s
+                         WORD_BEATS 2
 stn_ring/reach_interp_w2 ROWS 5, HALF 1, WORD_BEATS 2, P 4         cover, 48    reached 24.2 s
+stn_ring/reach_lead_w1   ROWS 6, HALF 1, LEAD 3, P 4               cover, 48    reached 40.0 s
 ======================== ========================================= ============ ======= ======
 
 The ring proofs run at P 2 with MAX_WIDTH 16 (8 beats per row), one bit per
@@ -185,7 +189,7 @@ Frame contexts
 ``stn_dm_regs`` is proved with APB and every other input free. The harness
 follows the contexts at the ports: a context is open from the clock after its
 grant until the clock after the ``out_frame_done`` that closes it. The
-environment keeps these rules, which the ingress and ``stn_dm_out`` follow:
+environment keeps these rules, which the ingress and the output cell follow:
 
 - ``ing_sof_req`` stays high until its answer and is low in the clock after
   it.
@@ -257,6 +261,10 @@ hold a complete row that is not yet released. The assertions are:
 - The k-th row start takes stream row k as its center: the planned slot is
   slot k of the rotation, the center is in the read mask, and the rows up to
   the window's lowest row are complete.
+- A row starts only when LEAD rows below its center, or the frame's rows
+  below it where fewer are left, are complete. The lead tasks prove this and
+  every assertion above with LEAD 3 and a window of 3 rows. The lead times
+  above were taken on a machine shared with other jobs.
 
 Induction needs the schedule's state tied to the counts: the rows kept above
 the center, the rows of the frame left below it, the descriptor of the
@@ -282,5 +290,5 @@ Limits of the demosaic proofs
 - No progress property is proved for the ring or the output FIFO. For the
   frame contexts the answer bound is exact.
 - Statistics, interrupts and register reads of ``stn_dm_regs`` are not proved.
-- ``stn_dm_out``'s framing around the FIFO and the filter's use of credits are
-  covered by simulation only.
+- The output cell's framing around the FIFO and the filter's use of credits
+  are covered by simulation only.

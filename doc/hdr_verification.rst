@@ -223,8 +223,9 @@ stn_hdr_ring_chk     a_one_access, a_read_complete   one access per row RAM per 
                      a_occupancy_lg, a_ready_free    low only without a free row
 \                    a_issue_credit,                 a beat only with ``out_credit``, read latency
                      a_read_latency                  of HDR_RING_RD_LAT
-stn_hdr_out_chk      a_no_overflow, a_no_underflow,  per-beat credits, free + filled + in flight
-                     a_accounting                    equals the depth
+stn_stream_out_chk   a_no_overflow, a_no_underflow,  per-beat credits, free + filled + in flight
+                     a_accounting                    equals the depth (the checker of the common
+                                                     output cell, shared with the demosaic)
 \                    a_fifo_order, a_frame_done,     beats leave in issue order, frame done and row
                      a_row_flags                     flags on an accepted last beat
 stn_hdr_dsp_chk      a_row_start, a_out_after_in,    rows enter stn_hdr_motion and stn_hdr_merge
@@ -434,7 +435,7 @@ unit/hdr_dsp     200 frames of both streams' windows through  hdr_dsp_vectors.py
                  gaps within and between rows
 ================ ============================================ ==================== ==========================
 
-The ring pair, the output unit and the ingress's two pairing controls have no
+The ring pair, the output cell and the ingress's two pairing controls have no
 testbench of their own. They are tested through the top-level cases above
 (skews, absent and ended streams, credit pauses, the smallest and widest
 frames).
@@ -450,8 +451,10 @@ the HDR checkers was hit. One branch of the pairing unit that coverage showed
 unreached could not be reached by construction (an opening stream never owes
 a padded frame), so it was removed and a_opener_owes_none asserts the reason.
 One branch of the shared ingress, a pairing frame end in the same clock as the
-open frame's last beat, is never reached, because the case builder cannot
-time a stream held by its full ring to the clock.
+open frame's last beat, is never reached. It can happen when a stream's
+silence count ends in the clock in which its last beat of the frame leaves the
+ingress, but the count runs only while the other stream is held by its full
+ring, and the case builder cannot time that hold to the clock.
 
 The mutant table has 16 HDR rows, M61 to M76, drawn once with the seed name
 hdr over the HDR units, eight in control logic and eight in data. Thirteen

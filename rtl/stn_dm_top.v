@@ -148,9 +148,11 @@ module stn_dm_top #(
     // The rings with external allocation never refuse a beat, the raw ring
     // allocates on its own, only the chroma ring's reads are counted, and the
     // rings find frame ends from the geometry. The chroma filter is the same
-    // for every Bayer phase, so it takes no row parity.
+    // for every Bayer phase, so it takes no row parity. Padded input beats
+    // are taken as pixels.
     /* verilator lint_off UNUSEDSIGNAL */
     wire                          ing_eof;
+    wire                          ing_pad;
     wire                          raw_ring_free;
     wire                          raw_ring_issue;
     wire                          green_eof;
@@ -240,6 +242,7 @@ module stn_dm_top #(
         .ing_eol        (ing_eol),
         .ing_eof        (ing_eof),
         .ing_flag       (ing_flag),
+        .ing_pad        (ing_pad),
         .ing_err        (ing_err),
         .ing_err_ctx    (ing_err_ctx),
         .ing_cfg_err    (ing_cfg_err),
@@ -435,21 +438,22 @@ module stn_dm_top #(
         .chroma_flag (chroma_flag)
     );
 
-    stn_dm_out #(
-        .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-        .MAX_WIDTH       (MAX_WIDTH)
+    stn_stream_out #(
+        .DATA_W(DM_OUT_W),
+        .DEPTH (DM_OUT_DEPTH),
+        .FLAGS (1)
     ) u_out (
         .clk           (clk),
         .rst_n         (rst_sync_n),
         .ring_issue    (chroma_ring_issue),
         .out_credit    (out_credit),
-        .chroma_valid  (chroma_valid),
-        .chroma_data   (chroma_data),
-        .chroma_ctx    (chroma_ctx),
-        .chroma_sof    (chroma_sof),
-        .chroma_eol    (chroma_eol),
-        .chroma_eof    (chroma_eof),
-        .chroma_flag   (chroma_flag),
+        .in_valid      (chroma_valid),
+        .in_data       (chroma_data),
+        .in_ctx        (chroma_ctx),
+        .in_sof        (chroma_sof),
+        .in_eol        (chroma_eol),
+        .in_eof        (chroma_eof),
+        .in_flags      (chroma_flag),
         .m_axis_tvalid (m_axis_tvalid),
         .m_axis_tready (m_axis_tready),
         .m_axis_tdata  (m_axis_tdata),
@@ -457,7 +461,7 @@ module stn_dm_top #(
         .m_axis_tlast  (m_axis_tlast),
         .out_frame_done(out_frame_done),
         .out_done_ctx  (out_done_ctx),
-        .out_row_flag  (out_row_flag),
+        .out_row_flags (out_row_flag),
         .out_flag_ctx  (out_flag_ctx)
     );
 
