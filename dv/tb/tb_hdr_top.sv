@@ -57,11 +57,16 @@ module tb_hdr_top #(
   wire               irq_frame_done;
   wire               irq_error;
 
+  // A netlist has its build fixed and takes no parameters
+`ifdef STN_GATE_LEVEL
+  stn_hdr_top u_dut (
+`else
   stn_hdr_top #(
       .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
       .MAX_WIDTH       (MAX_WIDTH),
       .MAX_HEIGHT      (MAX_HEIGHT)
   ) u_dut (
+`endif
       .clk             (clk),
       .rst_n           (rst_n),
       .s_hg_axis_tvalid(s_axis_tvalid),
