@@ -55,10 +55,10 @@ synth-hdr:
 	@$(PYTHON) tools/syn_report.py $(BUILD)/syn-hdr
 
 # LAYOUT
-# PNR_DESIGN picks the top level (stn_top or stn_dm_top) and PNR_LAYOUT a layout of it, with its
-# parameter overrides. The sign-off layout is units, the default build with its units kept whole,
-# so its synthesized netlist can be proved against the RTL unit by unit. Targets listed in
-# PNR_CHECKS run on the layout's netlists after it.
+# PNR_DESIGN picks the top level (stn_top, stn_dm_top or stn_hdr_top) and PNR_LAYOUT a layout of
+# it, with its parameter overrides. The sign-off layout is units, the default build with its units
+# kept whole, so its synthesized netlist can be proved against the RTL unit by unit. Targets
+# listed in PNR_CHECKS run on the layout's netlists after it.
 PNR_DESIGN      ?= stn_top
 PNR_LAYOUT      ?= units
 PNR_P_default   :=
@@ -81,6 +81,18 @@ DM_UNIT_PIECES   := stn_dm_chroma_tap stn_dm_chroma_norm stn_dm_chroma_pixel
 DM_UNITS         := stn_dm_regs stn_ingress stn_ring stn_dm_green stn_dm_rb stn_dm_chroma stn_dm_out
 DM_PNR_K_units   := $(DM_UNIT_CELLS) $(DM_UNIT_PIECES) $(DM_UNITS)
 
+# The HDR merge's layouts, in build/pnr/hdr-<layout>. HDR_PNR_K_units is both the keep list and
+# the proof order. Besides the cells of the ring and the output stage, the reciprocal and ratio
+# cells of the motion quads and the merge lanes are kept, because their products are what kept
+# the proofs of stn_tnr and of the motion unit's mutants from finishing in one piece.
+HDR_PNR_P_default := $(P_hdr_default)
+HDR_PNR_P_ppc2    := $(P_hdr_ppc2)
+HDR_PNR_P_units   := $(P_hdr_default)
+HDR_UNIT_CELLS    := stn_ring_store stn_ring_sched stn_credit_fifo stn_recip stn_ratio
+HDR_UNIT_PIECES   := stn_hdr_merge_lane
+HDR_UNITS         := stn_hdr_regs stn_ingress stn_hdr_ring stn_hdr_motion stn_hdr_merge stn_hdr_out
+HDR_PNR_K_units   := $(HDR_UNIT_CELLS) $(HDR_UNIT_PIECES) $(HDR_UNITS)
+
 ifeq ($(PNR_DESIGN),stn_top)
 PNR_PARAMS      ?= $(PNR_P_$(PNR_LAYOUT))
 PNR_KEEP        ?= $(PNR_K_$(PNR_LAYOUT))
@@ -93,8 +105,14 @@ PNR_KEEP        ?= $(DM_PNR_K_$(PNR_LAYOUT))
 PNR_DIR         := $(BUILD)/pnr/dm-$(PNR_LAYOUT)
 PNR_NAME        := dm-$(PNR_LAYOUT)
 PNR_GLS         := gls-dm xstart-dm
+else ifeq ($(PNR_DESIGN),stn_hdr_top)
+PNR_PARAMS      ?= $(HDR_PNR_P_$(PNR_LAYOUT))
+PNR_KEEP        ?= $(HDR_PNR_K_$(PNR_LAYOUT))
+PNR_DIR         := $(BUILD)/pnr/hdr-$(PNR_LAYOUT)
+PNR_NAME        := hdr-$(PNR_LAYOUT)
+PNR_GLS         := gls-hdr xstart-hdr
 else
-$(error PNR_DESIGN is stn_top or stn_dm_top, not $(PNR_DESIGN))
+$(error PNR_DESIGN is stn_top, stn_dm_top or stn_hdr_top, not $(PNR_DESIGN))
 endif
 PNR_CHECKS      ?= pnr-lec-routed pnr-lec-rtl pnr-gls
 PNR_WORK        := $(PNR_DIR)/flow
@@ -106,7 +124,7 @@ PNR_CONFIG      := $(ROOT)/syn/layout/config.mk
 PNR_ROUTER      ?= /usr/local/bin/laypnr
 FLOW_HOME       ?= /opt/orfs/flow
 
-.PHONY: pnr pnr-dm pnr-synth layout layout-report pnr-lec-routed pnr-lec-rtl pnr-gls
+.PHONY: pnr pnr-dm pnr-hdr pnr-synth layout layout-report pnr-lec-routed pnr-lec-rtl pnr-gls
 
 pnr: layout
 	@failed=""; for check in $(PNR_CHECKS); do $(MAKE) --no-print-directory $$check || failed="$$failed $$check"; done; \
@@ -115,6 +133,10 @@ pnr: layout
 # The demosaic's sign-off layout and checks
 pnr-dm:
 	$(MAKE) --no-print-directory pnr PNR_DESIGN=stn_dm_top
+
+# The HDR merge's sign-off layout and checks
+pnr-hdr:
+	$(MAKE) --no-print-directory pnr PNR_DESIGN=stn_hdr_top
 
 # The routed netlist against the synthesized one it was laid out from
 pnr-lec-routed:
@@ -207,6 +229,11 @@ LEC_BOXES_stn_dm_out           := stn_credit_fifo
 LEC_BOXES_stn_dm_chroma_pixel  := stn_dm_chroma_tap stn_dm_chroma_norm
 LEC_BOXES_stn_dm_chroma        := stn_dm_chroma_pixel
 LEC_BOXES_stn_dm_top           := $(DM_UNITS)
+LEC_BOXES_stn_hdr_ring         := stn_ring_store stn_ring_sched
+LEC_BOXES_stn_hdr_motion       := stn_recip stn_ratio
+LEC_BOXES_stn_hdr_merge        := stn_hdr_merge_lane
+LEC_BOXES_stn_hdr_out          := stn_credit_fifo
+LEC_BOXES_stn_hdr_top          := $(HDR_UNITS)
 LEC_DESIGN_ARG    := $(if $(filter-out stn_top,$(LEC_DESIGN)),--design $(LEC_DESIGN))
 LEC_UNITS_NETLIST ?= $(BUILD)/syn-units/stn_top.v
 LEC_UNITS_NAME    ?= units
@@ -263,4 +290,15 @@ xstart-dm: gls-list
 	@grep -q "^X start: [1-9][0-9]* cycles checked" $(GLS_DIR)/xstart/dm_smoke/sim.log \
 	  || (echo "xstart-dm: the check of unknown outputs did not run"; exit 1)
 
-.PHONY: lec syn-build syn-units lec-units gls-list gls xstart gls-dm xstart-dm synth-dm synth-hdr
+# gls-hdr, xstart-hdr: the same for a netlist of the HDR merge, with hdr_smoke
+gls-hdr: gls-list
+	$(PYTHON) dv/run_tests.py --sim poppy_gates --hdr-rtl $(GLS_DIR)/netlist.f --hdr-tb dv/gls/tb_hdr_gates.f \
+	  --cases $(GLS_DIR)/cases --keep --list dv/tests/ci.txt hdr_smoke
+
+xstart-hdr: gls-list
+	$(PYTHON) dv/run_tests.py --sim poppy_gates --hdr-rtl $(GLS_DIR)/netlist.f --hdr-tb dv/gls/tb_hdr_xstart.f \
+	  --cases $(GLS_DIR)/xstart --keep --list dv/tests/ci.txt hdr_smoke
+	@grep -q "^X start: [1-9][0-9]* cycles checked" $(GLS_DIR)/xstart/hdr_smoke/sim.log \
+	  || (echo "xstart-hdr: the check of unknown outputs did not run"; exit 1)
+
+.PHONY: lec syn-build syn-units lec-units gls-list gls xstart gls-dm xstart-dm gls-hdr xstart-hdr synth-dm synth-hdr

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prove a netlist of stn_top or stn_dm_top equal to the RTL at the same build parameters with
+"""Prove a netlist of stn_top, stn_dm_top or stn_hdr_top equal to the RTL at the same build parameters with
 eqcheck. gatesyn writes the RTL as the word-level reference, the netlist is copied without the
 layout's physical-only cells, and the job compares both, fakeram macros at their pins."""
 import argparse
