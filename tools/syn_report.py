@@ -61,7 +61,7 @@ def unit_slacks(paths):
         match = re.match(r"Endpoint (\S+), slack (-?[0-9.]+)", line)
         if not match:
             sys.exit("unparsed endpoint line: " + line)
-        unit = match.group(1).split(".")[0] if match.group(1).startswith("u_") else "top"
+        unit = re.split(r"[./]", match.group(1))[0] if match.group(1).startswith("u_") else "top"
         worst[unit] = min(worst.get(unit, float("inf")), float(match.group(2)))
     return worst
 
