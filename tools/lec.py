@@ -389,10 +389,13 @@ def main():
 
     # The checker refuses paths through symbolic links and inputs in its own folder
     work = os.path.realpath(os.path.join(ROOT, "build", "lec", args.name))
+    # gatesyn hashes a kept module's name only where it builds the module at several sets of
+    # parameters, so a plain name does not mean the defaults. Places are looked up in every
+    # netlist with kept modules but stn_top's, whose kept modules all stand at their defaults.
     modules = None
     if not args.golden_netlist:
         modules = netlist_modules(netlist)
-        if not built_at_parameters(modules):
+        if len(modules) == 1 or (args.design == TOP and not built_at_parameters(modules)):
             modules = None
     if args.golden_netlist or args.top == args.design:
         return prove(args, netlist, work, args.top, modules)[0]
