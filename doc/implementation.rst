@@ -313,3 +313,111 @@ passed dm_smoke and the X-start check, and the proofs against the RTL failed
 only where the RTL had changed after its synthesis. Since then ``make pnr``
 keeps the checksums of the RTL it synthesized and refuses the proof against
 the RTL once they differ.
+
+HDR merge
+---------
+
+The HDR merge ``stn_hdr_top`` is laid out by the same flow with the same
+settings and corners, from its own constraints ``syn/stn_hdr_top.sdc``, which
+give it the clock, uncertainty and I/O budget of ``stn_top``. ``make pnr-hdr``
+(or ``make pnr PNR_DESIGN=stn_hdr_top``) runs its sign-off layout ``units`` in
+``build/pnr/hdr-units/``, where the routed files are ``stn_hdr_top_routed.*``,
+and then the same three checks. The gate-level check is hdr_smoke, two pairs
+of 32 x 16 captures, and the X-start check watches the nine control outputs
+of the block (both input ``tready``, the output ``tvalid``, ``tuser`` and
+``tlast``, ``pready``, ``pslverr`` and the two interrupts).
+
+The ``units`` layout keeps these modules whole through synthesis and layout:
+
+======================= ==================================================
+Module                  Kept inside
+======================= ==================================================
+stn_ring_store          stn_hdr_ring (HG and LG stores)
+stn_ring_sched          stn_hdr_ring
+stn_credit_fifo         stn_hdr_out
+stn_recip               stn_hdr_motion (one per quad, two)
+stn_ratio               stn_hdr_motion (one per quad, two)
+stn_hdr_merge_lane      stn_hdr_merge (one per pixel of the beat, four)
+stn_hdr_regs            stn_hdr_top
+stn_ingress             stn_hdr_top (HG and LG)
+stn_hdr_ring            stn_hdr_top
+stn_hdr_motion          stn_hdr_top
+stn_hdr_merge           stn_hdr_top
+stn_hdr_out             stn_hdr_top
+======================= ==================================================
+
+The motion quads and the merge lanes hold the block's products. The
+equivalence checker gave no answer on two mutants of the motion unit as one
+piece, and stn_tnr needed its lanes kept for the same reason, so the
+reciprocal and ratio cells of each quad and the merge lanes are proved on
+their own, as boxes in the proofs of the units that hold them. Every kept
+module of this block is built at a single set of parameters, which the proof
+reads from the RTL of the module around it.
+
+The die is 403.6 µm square at 45% utilization. Its 20 fakeram7_256x256
+macros take 55,860 µm² of the 159,529 µm² core:
+
+================ ======= ==================================================
+Macro            Count   Use
+================ ======= ==================================================
+fakeram7_256x256 10      HG ring, 10 rows (``u_ring.u_hg_store``)
+fakeram7_256x256 10      LG ring, 10 rows (``u_ring.u_lg_store``)
+================ ======= ==================================================
+
+HDR merge results
+-----------------
+
+These figures are from a trial of the flow on the RTL of commit 5986099,
+before the HDR output stage and table registers became common cells. They
+will be replaced by those of the sign-off run on the final RTL. Measured by
+``make pnr-hdr`` from an empty build folder, on 8 cores shared with other
+jobs. Slack is after extraction of the routed layout, in ps.
+
+========================= ==================================================
+Figure                    units (trial)
+========================= ==================================================
+Cells before layout       104,484 (21,956 registers)
+Cells, without fill       147,962
+Hold buffers              19,540 (13,600 after the clock tree, 5,940 after
+                          global routing)
+Macros                    20
+Cell area                 74,793 µm² (macros 55,860)
+Die                       162,870 µm²
+Utilization               46.9%
+Router DRC violations     0
+Unrouted nets             0 of 145,271
+Data ports with min and   263 of 263
+max delays
+WC setup, hold slack      +1,150.0, +54.6
+BC setup, hold slack      +1,702.0, +15.0
+Failing endpoints         0
+Flow time                 6.4 min
+========================= ==================================================
+
+The worst setup path at WC starts at the APB address input (``paddr[7]``
+into the frame height register of stn_hdr_regs), and the worst hold path at
+BC is the LG ring's registered write data into a macro's ``wd_in``.
+
+====================== =====================================================
+Sign-off check         Result
+====================== =====================================================
+Routed netlist         proved equal to the synthesized netlist in 9 s
+Synthesized netlist    every job against the RTL proved (exit 0), the
+                       longest stn_hdr_motion with its reciprocal and ratio
+                       cells as boxes (248 s), then stn_hdr_regs (13 s),
+                       every other job in 4 s or less
+Gate level             hdr_smoke passed on the routed netlist, 256 output
+                       beats without a mismatch
+X start                passed on the routed netlist, 470 cycles checked,
+                       none unknown
+====================== =====================================================
+
+The call took 13.1 minutes. Its layout, its report check, the proof of the
+routed netlist and both gate-level checks passed, but the proofs against the
+RTL failed for the ring, output, reciprocal and ratio cells, whose ports
+differed from those of the RTL at its defaults. These cells keep their plain
+names in the netlist although they are built at other parameters, and the
+proof now looks up the parameters of every kept module's place in such
+netlists (see the document Tools, section Equivalence). ``make pnr-lec-rtl
+PNR_DESIGN=stn_hdr_top`` then proved every job on the same netlist in 5.7
+minutes.
