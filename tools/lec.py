@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prove a netlist of stn_top or stn_dm_top equal to the RTL at the same build parameters with
+"""Prove a netlist of stn_top, stn_dm_top or stn_hdr_top equal to the RTL at the same build parameters with
 eqcheck. gatesyn writes the RTL as the word-level reference, the netlist is copied without the
 layout's physical-only cells, and the job compares both, fakeram macros at their pins."""
 import argparse
@@ -389,10 +389,13 @@ def main():
 
     # The checker refuses paths through symbolic links and inputs in its own folder
     work = os.path.realpath(os.path.join(ROOT, "build", "lec", args.name))
+    # gatesyn hashes a kept module's name only where it builds the module at several sets of
+    # parameters, so a plain name does not mean the defaults. Places are looked up in every
+    # netlist with kept modules but stn_top's, whose kept modules all stand at their defaults.
     modules = None
     if not args.golden_netlist:
         modules = netlist_modules(netlist)
-        if not built_at_parameters(modules):
+        if len(modules) == 1 or (args.design == TOP and not built_at_parameters(modules)):
             modules = None
     if args.golden_netlist or args.top == args.design:
         return prove(args, netlist, work, args.top, modules)[0]
