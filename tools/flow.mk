@@ -90,7 +90,7 @@ HDR_PNR_P_ppc2    := $(P_hdr_ppc2)
 HDR_PNR_P_units   := $(P_hdr_default)
 HDR_UNIT_CELLS    := stn_ring_store stn_ring_sched stn_credit_fifo stn_recip stn_ratio
 HDR_UNIT_PIECES   := stn_hdr_merge_lane
-HDR_UNITS         := stn_hdr_regs stn_ingress stn_hdr_ring stn_hdr_motion stn_hdr_merge stn_hdr_out
+HDR_UNITS         := stn_hdr_regs stn_ingress stn_hdr_ring stn_hdr_motion stn_hdr_merge stn_stream_out
 HDR_PNR_K_units   := $(HDR_UNIT_CELLS) $(HDR_UNIT_PIECES) $(HDR_UNITS)
 
 ifeq ($(PNR_DESIGN),stn_top)
@@ -232,7 +232,6 @@ LEC_BOXES_stn_dm_top           := $(DM_UNITS)
 LEC_BOXES_stn_hdr_ring         := stn_ring_store stn_ring_sched
 LEC_BOXES_stn_hdr_motion       := stn_recip stn_ratio
 LEC_BOXES_stn_hdr_merge        := stn_hdr_merge_lane
-LEC_BOXES_stn_hdr_out          := stn_credit_fifo
 LEC_BOXES_stn_hdr_top          := $(HDR_UNITS)
 LEC_DESIGN_ARG    := $(if $(filter-out stn_top,$(LEC_DESIGN)),--design $(LEC_DESIGN))
 LEC_UNITS_NETLIST ?= $(BUILD)/syn-units/stn_top.v
