@@ -334,7 +334,7 @@ Module                  Kept inside
 ======================= ==================================================
 stn_ring_store          stn_hdr_ring (HG and LG stores)
 stn_ring_sched          stn_hdr_ring
-stn_credit_fifo         stn_hdr_out
+stn_credit_fifo         stn_stream_out
 stn_recip               stn_hdr_motion (one per quad, two)
 stn_ratio               stn_hdr_motion (one per quad, two)
 stn_hdr_merge_lane      stn_hdr_merge (one per pixel of the beat, four)
@@ -343,7 +343,7 @@ stn_ingress             stn_hdr_top (HG and LG)
 stn_hdr_ring            stn_hdr_top
 stn_hdr_motion          stn_hdr_top
 stn_hdr_merge           stn_hdr_top
-stn_hdr_out             stn_hdr_top
+stn_stream_out          stn_hdr_top
 ======================= ==================================================
 
 The motion quads and the merge lanes hold the block's products. The
