@@ -8,7 +8,7 @@ id=${1:?row}
 work=build/mutants/equiv/$id
 rm -rf "$work"
 mkdir -p "$work/mutant/rtl/units"
-cp rtl/units/stn_hdr_motion.v "$work/mutant/rtl/units/stn_hdr_motion.v"
+cp rtl/units/stn_hdr_motion.v rtl/units/stn_hdr_motion_box.v "$work/mutant/rtl/units/"
 python3 - "$work/mutant" "$id" <<'PY'
 import sys
 sys.path.insert(0, "dv/mutants")
@@ -18,10 +18,9 @@ sys.exit(0 if run_mutants.apply(rows[sys.argv[2]], sys.argv[1]) else 1)
 PY
 
 cells="rtl/common/stn_rcp_rom.v rtl/common/stn_recip.v rtl/common/stn_lut_interp.v rtl/common/stn_ratio.v"
-cells="$cells rtl/units/stn_hdr_motion_box.v"
 load() {
   cat <<YS
-read_slang -I rtl/include --top stn_hdr_motion $cells $1
+read_slang -I rtl/include --top stn_hdr_motion $cells $1/stn_hdr_motion_box.v $1/stn_hdr_motion.v
 prep -top stn_hdr_motion
 memory
 flatten
@@ -33,8 +32,8 @@ YS
 
 # Both copies, then the proof
 {
-  load rtl/units/stn_hdr_motion.v gold
-  load "$work/mutant/rtl/units/stn_hdr_motion.v" gate
+  load rtl/units gold
+  load "$work/mutant/rtl/units" gate
   cat <<YS
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
