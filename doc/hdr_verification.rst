@@ -401,16 +401,40 @@ One branch of the shared ingress, a pairing frame end in the same clock as the
 open frame's last beat, is never reached, because the case builder cannot
 time a stream held by its full ring to the clock.
 
-The mutant table has 16 HDR rows, M61 to M76, drawn once with the seed name
-hdr over the HDR units, eight in control logic and eight in data. Thirteen
-are caught by a test. The first run caught six with the test the draw named.
-A run of the rest against every HDR test found a killing test for six more,
-which their rows now name, and M74 (an ERR_STATUS clear of unwritten byte
-lanes) is caught by hdr_err_partial_clear, written for it. M68 is proved
+The mutant table has 30 HDR rows, M61 to M90, drawn over the HDR units in
+two draws: 16 with the seed name hdr and 14 with hdr-signoff, each half in
+control logic and half in data. Of the 30, 24 are caught by a test and 6 are
+proved equivalent. No HDR row is waived.
+
+In the first draw, the first run caught six rows with the test the draw
+named. A run of the rest against every HDR test found a killing test for six
+more, which their rows now name, and M74 (an ERR_STATUS clear of unwritten
+byte lanes) is caught by hdr_err_partial_clear, written for it. M68 is proved
 equivalent from reset on stn_hdr_pair_stream. M61 and M62 are proved
 equivalent by Yosys's equivalence passes on stn_hdr_motion
 (``dv/mutants/equiv/stn_hdr_motion_equiv.sh``), because the equivalence tool
-gave no answer after 1,549 s. No HDR row is waived.
+gave no answer after 1,549 s.
+
+In the second draw, unit/hdr_dsp caught seven of the nine stn_hdr_motion
+rows. M83 and M84 are caught by a_hold_copies, because they part the lane
+copies of the hold slot control from the slot itself. A run of the others
+against every HDR test found a killing test for the four pairing and
+register rows (M86, M88, M89, M90), which their rows now name. Three rows are
+proved equivalent:
+
+- M77 widens the all-zero reset constant of eol_q, as M61 does for valid_q.
+- M81 clips lc at lc equal to the clip, which gives the same value because
+  the clip is as wide as a pixel.
+- M87 resets pair_ctx_q to 1. Before the first grant that value reaches only
+  the answers of a dropped pair, whose frame the ingress drops without its
+  context, and an expiry context that is masked after a drop. It is proved
+  from reset on a wrapper of stn_hdr_pair that shows the answer and expiry
+  contexts only where the ingresses and registers read them.
+
+M77 and M81 are proved by the Yosys passes. The equivalence tool gave no
+answer on M77 after 600 s. On M81 it reported a difference at
+box_quad_flagged, a port that the row cannot reach, which comes from the
+power-up value of hold_meta (a register without reset).
 
 Not verified
 ------------

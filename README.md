@@ -302,10 +302,10 @@ of branches (622 of 626), the demosaic 100% (460 lines, 196 branches), the HDR m
 lines, 232 branches) and the common cells 100% of lines (729) and 99.2% of branches (365 of 368),
 with six exclusions, each with its reason in `dv/coverage/exclusions.txt`, and every one of the 95
 cover properties of the checkers is hit. `make formal` passes 26 tasks (19 proofs by
-k-induction, 7 cover checks). `make mutants` runs 76 deliberate faults: of the 30 rows of
+k-induction, 7 cover checks). `make mutants` runs 90 deliberate faults: of the 30 rows of
 `stn_top`, 22 are caught by a test, 7 are proved equivalent and one is waived (M30, the reason is
 in `dv/mutants/waivers.tsv`); of the 30 rows of the demosaic, 26 are caught and 4 are proved
-equivalent; of the 16 rows of the HDR merge, 13 are caught and 3 are proved equivalent. `.ci/run`
+equivalent; of the 30 rows of the HDR merge, 24 are caught and 6 are proved equivalent. `.ci/run`
 took 16 minutes 4 seconds on 8 cores from a clean clone.
 
 ## Release status
@@ -324,7 +324,7 @@ sign-off call of `make pnr-dm` above the layout, both corners, port delays, ever
 gate-level test and the X-start check pass. Every feature of its plan is built, and no known
 issue below is a data corruption or a hang.
 
-The HDR merge `stn_hdr_top` is complete in RTL and meets its targets in simulation, with its 16
+The HDR merge `stn_hdr_top` is complete in RTL and meets its targets in simulation, with its 30
 mutant rows caught or proved equivalent. It has no layout, netlist equivalence proof or formal
 proof yet, so it is not part of the release.
 
