@@ -165,11 +165,11 @@ stn_ring/interp_w1       ROWS 5, HALF 1, EXT_ALLOC 1, WORD_BEATS 1 induction, 4 
 stn_ring/interp_w2       ROWS 5, HALF 1, EXT_ALLOC 1, WORD_BEATS 2 induction, 4 proved  3.5 s
 stn_ring/raw_w1          ROWS 8, HALF 2, EXT_ALLOC 0, WORD_BEATS 1 induction, 4 proved  5.4 s
 stn_ring/raw_w3          ROWS 8, HALF 2, EXT_ALLOC 0, WORD_BEATS 3 induction, 4 proved  5.1 s
-stn_ring/lead_w1         ROWS 6, HALF 1, LEAD 3, EXT_ALLOC 0       induction, 4 proved  11.1 s
-stn_ring/lead_w2         ROWS 6, HALF 1, LEAD 3, EXT_ALLOC 1,      induction, 4 proved  9.8 s
+stn_ring/lead_w1         ROWS 6, HALF 1, LEAD 3, EXT_ALLOC 0       induction, 4 proved  3.8 s
+stn_ring/lead_w2         ROWS 6, HALF 1, LEAD 3, EXT_ALLOC 1,      induction, 4 proved  3.6 s
                          WORD_BEATS 2
 stn_ring/reach_interp_w2 ROWS 5, HALF 1, WORD_BEATS 2, P 4         cover, 48    reached 24.2 s
-stn_ring/reach_lead_w1   ROWS 6, HALF 1, LEAD 3, P 4               cover, 48    reached 40.0 s
+stn_ring/reach_lead_w1   ROWS 6, HALF 1, LEAD 3, P 4               cover, 48    reached 33.7 s
 ======================== ========================================= ============ ======= ======
 
 The ring proofs run at P 2 with MAX_WIDTH 16 (8 beats per row), one bit per
@@ -263,8 +263,7 @@ hold a complete row that is not yet released. The assertions are:
   the window's lowest row are complete.
 - A row starts only when LEAD rows below its center, or the frame's rows
   below it where fewer are left, are complete. The lead tasks prove this and
-  every assertion above with LEAD 3 and a window of 3 rows. The lead times
-  above were taken on a machine shared with other jobs.
+  every assertion above with LEAD 3 and a window of 3 rows.
 
 Induction needs the schedule's state tied to the counts: the rows kept above
 the center, the rows of the frame left below it, the descriptor of the

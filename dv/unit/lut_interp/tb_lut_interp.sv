@@ -13,6 +13,7 @@ module tb_lut_interp #(
     localparam SAMPLES = 40000;
     localparam TABLE_EVERY = 64;  // samples between new tables
     localparam LATENCY = 2;
+    localparam longint LAST_SEGMENT = longint'(KNOTS) - 64'sd2;  // first knot of the last segment
 
     // CLOCK
     logic clk = 1'b0;
@@ -58,7 +59,7 @@ module tb_lut_interp #(
         longint high;
         longint exact;
         k = longint'(index) >> FRAC_W;
-        if (EXTEND != 0 && k > KNOTS - 2) k = KNOTS - 2;
+        if (EXTEND != 0 && k > LAST_SEGMENT) k = LAST_SEGMENT;
         offset = longint'(index) - (k << FRAC_W);
         low = knot_value(int'(k));
         high = knot_value(int'(k) + 1);

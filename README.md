@@ -292,17 +292,17 @@ follow in a later release, as do its formal proofs.
 
 ### Tests of the three blocks
 
-`make test` runs the three model self-tests (203, 97 and 135 checks), then 174 tests: 42
+`make test` runs the three model self-tests (203, 97 and 135 checks), then 178 tests: 42
 top-level scenarios and build variants of `stn_top` and 15 runs of its unit testbenches, 32
 top-level scenarios, targets and build variants of the demosaic and 19 runs of its unit
-testbenches, and 64 top-level scenarios, targets and build variants of the HDR merge and 2 runs of
-its unit testbench. `make coverage` measures, over the same tests, each block's own RTL and the
-common cells that two or more blocks build: `stn_top` 99.7% of lines (1,509 of 1,513) and 99.4%
-of branches (622 of 626), the demosaic 100% (460 lines, 196 branches), the HDR merge 100% (593
-lines, 232 branches) and the common cells 100% of lines (729) and 99.2% of branches (365 of 368),
-with six exclusions, each with its reason in `dv/coverage/exclusions.txt`, and every one of the 95
-cover properties of the checkers is hit. `make formal` passes 26 tasks (19 proofs by
-k-induction, 7 cover checks). `make mutants` runs 76 deliberate faults: of the 30 rows of
+testbenches, 64 top-level scenarios, targets and build variants of the HDR merge and 2 runs of
+its unit testbench, and 4 runs of the interpolation cell's testbench. `make coverage` measures,
+over the same tests, each block's own RTL and the common cells that two or more blocks build:
+`stn_top` 99.7% of lines (1,502 of 1,506) and 99.4% of branches (619 of 623), the demosaic 100%
+(453 lines, 193 branches), the HDR merge 100% (569 lines, 220 branches) and the common cells
+100% of lines (745) and 99.7% of branches (375 of 376), with six exclusions, each with its
+reason in `dv/coverage/exclusions.txt`, and every one of the 94 cover properties of the checkers
+is hit. `make formal` passes 29 tasks (21 proofs by k-induction, 8 cover checks). `make mutants` runs 76 deliberate faults: of the 30 rows of
 `stn_top`, 22 are caught by a test, 7 are proved equivalent and one is waived (M30, the reason is
 in `dv/mutants/waivers.tsv`); of the 30 rows of the demosaic, 26 are caught and 4 are proved
 equivalent; of the 16 rows of the HDR merge, 13 are caught and 3 are proved equivalent. `.ci/run`
