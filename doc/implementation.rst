@@ -367,57 +367,57 @@ fakeram7_256x256 10      LG ring, 10 rows (``u_ring.u_lg_store``)
 HDR merge results
 -----------------
 
-These figures are from a trial of the flow on the RTL of commit 5986099,
-before the HDR output stage and table registers became common cells. They
-will be replaced by those of the sign-off run on the final RTL. Measured by
-``make pnr-hdr`` from an empty build folder, on 8 cores shared with other
-jobs. Slack is after extraction of the routed layout, in ps.
+The sign-off layout ran once through ``make pnr-hdr`` from an empty build
+folder, on the RTL of commit 5143bf1, after the output stage, the table
+registers and the APB access became common cells. It took 32 minutes on 8
+cores shared with other jobs, 13.8 of them in the layout flow, and the same
+call ran every check below. Slack is after extraction of the routed layout,
+in ps.
 
 ========================= ==================================================
-Figure                    units (trial)
+Figure                    units (sign-off)
 ========================= ==================================================
-Cells before layout       104,484 (21,956 registers)
-Cells, without fill       147,962
-Hold buffers              19,540 (13,600 after the clock tree, 5,940 after
+Cells before layout       104,567 (21,958 registers)
+Cells, without fill       145,898
+Hold buffers              19,150 (12,907 after the clock tree, 6,243 after
                           global routing)
 Macros                    20
-Cell area                 74,793 µm² (macros 55,860)
-Die                       162,870 µm²
-Utilization               46.9%
+Cell area                 74,638 µm² (macros 55,860)
+Die                       162,881 µm²
+Utilization               46.8%
 Router DRC violations     0
-Unrouted nets             0 of 145,271
+Unrouted nets             0 of 145,379
 Data ports with min and   263 of 263
 max delays
-WC setup, hold slack      +1,150.0, +54.6
-BC setup, hold slack      +1,702.0, +15.0
+WC setup, hold slack      +1,103.0, +55.6
+BC setup, hold slack      +1,701.0, +16.9
 Failing endpoints         0
-Flow time                 6.4 min
+Flow time                 13.8 min
 ========================= ==================================================
 
-The worst setup path at WC starts at the APB address input (``paddr[7]``
-into the frame height register of stn_hdr_regs), and the worst hold path at
-BC is the LG ring's registered write data into a macro's ``wd_in``.
+The worst setup path at WC starts at the reset synchronizer and ends at the
+HG ring store's write lane, and the worst hold path at BC runs from the same
+synchronizer to the ring schedule.
 
 ====================== =====================================================
 Sign-off check         Result
 ====================== =====================================================
-Routed netlist         proved equal to the synthesized netlist in 9 s
+Routed netlist         proved equal to the synthesized netlist in 18 s
 Synthesized netlist    every job against the RTL proved (exit 0), the
                        longest stn_hdr_motion with its reciprocal and ratio
-                       cells as boxes (248 s), then stn_hdr_regs (13 s),
-                       every other job in 4 s or less
-Gate level             hdr_smoke passed on the routed netlist, 256 output
-                       beats without a mismatch
+                       cells as boxes (291 s), then the ring store (19 s)
+                       and stn_hdr_regs (18 s), every other job in 16 s or
+                       less
+Gate level             hdr_smoke passed on the routed netlist
 X start                passed on the routed netlist, 470 cycles checked,
                        none unknown
 ====================== =====================================================
 
-The call took 13.1 minutes. Its layout, its report check, the proof of the
-routed netlist and both gate-level checks passed, but the proofs against the
-RTL failed for the ring, output, reciprocal and ratio cells, whose ports
-differed from those of the RTL at its defaults. These cells keep their plain
-names in the netlist although they are built at other parameters, and the
-proof now looks up the parameters of every kept module's place in such
-netlists (see the document Tools, section Equivalence). ``make pnr-lec-rtl
-PNR_DESIGN=stn_hdr_top`` then proved every job on the same netlist in 5.7
-minutes.
+A trial call of the same target on the RTL of commit 5986099, before the
+common cells, passed the layout with +1,150.0 and +54.6 ps at WC and
++1,702.0 and +15.0 ps at BC. Its proofs against the RTL first failed for the
+ring, output, reciprocal and ratio cells, whose ports differed from those of
+the RTL at its defaults. These cells keep their plain names in the netlist
+although they are built at other parameters, and the proof now looks up the
+parameters of every kept module's place in such netlists (see the document
+Tools, section Equivalence).
