@@ -46,6 +46,15 @@ HDR_RTL_LIST = "rtl/stn_hdr_top.f"
 HDR_TB_LIST = "dv/tb/tb_hdr.f"
 HDR_GENERATOR = "dv/model/hdr_scenario.py"
 HDR_TARGETS = "dv/model/hdr_targets.py"
+
+# Local tone mapper cases are named ltm_*, with their own build, bench and case builder
+LTM_PREFIX = "ltm_"
+LTM_PARAMETERS = ["PIXELS_PER_CLOCK", "MAX_WIDTH", "MAX_HEIGHT"]
+LTM_DEFAULT_BUILD = {"PIXELS_PER_CLOCK": 4, "MAX_WIDTH": 4096, "MAX_HEIGHT": 4096}
+LTM_RTL_LIST = "rtl/stn_ltm_top.f"
+LTM_TB_LIST = "dv/tb/tb_ltm.f"
+LTM_GENERATOR = "dv/model/ltm_scenario.py"
+LTM_TARGETS = "dv/model/ltm_targets.py"
 SEED = 1
 RUN_TIMEOUT = 3600
 COMPILE_TIMEOUT = 3600
@@ -130,6 +139,10 @@ class Test:
             self.block = "hdr"
             self.top = "tb_hdr_top"
             self.dut = "stn_hdr_top"
+        if kind == "case" and is_ltm(name):
+            self.block = "ltm"
+            self.top = "tb_ltm_top"
+            self.dut = "stn_ltm_top"
 
 
 def is_demosaic(name):
@@ -138,6 +151,10 @@ def is_demosaic(name):
 
 def is_hdr(name):
     return os.path.basename(name).startswith(HDR_PREFIX)
+
+
+def is_ltm(name):
+    return os.path.basename(name).startswith(LTM_PREFIX)
 
 
 def dm_generator():
@@ -207,6 +224,8 @@ def prepare(test):
         commands = [[sys.executable, dm_generator(), test.scenario, "--out", test.case_dir]]
     elif test.kind == "case" and test.block == "hdr":
         commands = [[sys.executable, HDR_GENERATOR, test.scenario, "--out", test.case_dir]]
+    elif test.kind == "case" and test.block == "ltm":
+        commands = [[sys.executable, LTM_GENERATOR, test.scenario, "--out", test.case_dir]]
     elif test.kind == "case":
         commands = [[sys.executable, "dv/model/gen_case.py", test.scenario, "--out", test.case_dir]]
     else:
@@ -238,13 +257,20 @@ def prepare(test):
                 test.detail = "build parameters the HDR block does not have: %s" % ", ".join(unknown)
                 return test
             params = dict(HDR_DEFAULT_BUILD)
+        elif test.block == "ltm":
+            unknown = sorted(set(build) - set(LTM_PARAMETERS))
+            if unknown:
+                test.status = "FAIL"
+                test.detail = "build parameters the tone mapper does not have: %s" % ", ".join(unknown)
+                return test
+            params = dict(LTM_DEFAULT_BUILD)
         else:
             params = dict(DEFAULT_BUILD)
         params.update(build)
         test.params = params
         test.plusargs = dict(test.config.get("plusargs", {}))
         test.plusargs["case_dir"] = test.case_dir
-        test.files = {"dm": dm_files, "hdr": hdr_files}.get(test.block, top_files)()
+        test.files = {"dm": dm_files, "hdr": hdr_files, "ltm": ltm_files}.get(test.block, top_files)()
     else:
         test.plusargs = {k: str(v).replace("$CASE_DIR", test.case_dir) for k, v in test.plusargs.items()}
     return test
@@ -263,6 +289,11 @@ def dm_files():
 def hdr_files():
     macros = sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "dv/macros/*.v")))
     return ["-f", HDR_RTL_LIST] + macros + ["-f", HDR_TB_LIST]
+
+
+def ltm_files():
+    macros = sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "dv/macros/*.v")))
+    return ["-f", LTM_RTL_LIST] + macros + ["-f", LTM_TB_LIST]
 
 
 def last_line(text):
@@ -445,7 +476,7 @@ def run_test(sim, recipe, test):
 
 
 def measure(test):
-    script = {"dm": DM_TARGETS, "hdr": HDR_TARGETS}.get(test.block, "dv/model/targets.py")
+    script = {"dm": DM_TARGETS, "hdr": HDR_TARGETS, "ltm": LTM_TARGETS}.get(test.block, "dv/model/targets.py")
     command = [sys.executable, script, test.case_dir, "--measure"] + test.config["measure"]
     result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     with open(os.path.join(test.case_dir, "measure.log"), "w") as log:
@@ -470,6 +501,8 @@ def main():
     parser.add_argument("--dm-tb", default=DM_TB_LIST, help="file list of the demosaic testbench")
     parser.add_argument("--hdr-rtl", default=HDR_RTL_LIST, help="file list of the HDR block")
     parser.add_argument("--hdr-tb", default=HDR_TB_LIST, help="file list of the HDR testbench")
+    parser.add_argument("--ltm-rtl", default=LTM_RTL_LIST, help="file list of the tone mapper")
+    parser.add_argument("--ltm-tb", default=LTM_TB_LIST, help="file list of the tone mapper testbench")
     parser.add_argument("--seed", type=int, default=SEED, help="simulator seed")
     parser.add_argument("--cases", default=CASES, help="folder of the case folders")
     args = parser.parse_args()
@@ -480,6 +513,8 @@ def main():
     globals()["DM_TB_LIST"] = args.dm_tb
     globals()["HDR_RTL_LIST"] = args.hdr_rtl
     globals()["HDR_TB_LIST"] = args.hdr_tb
+    globals()["LTM_RTL_LIST"] = args.ltm_rtl
+    globals()["LTM_TB_LIST"] = args.ltm_tb
     globals()["SEED"] = args.seed
 
     sim = args.sim or default_simulator()

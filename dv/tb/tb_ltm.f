@@ -1,0 +1,5 @@
++incdir+rtl/include
++incdir+dv/tb
+dv/tb/tb_ltm_top.sv
+dv/checkers/stn_ltm_top_chk.sv
+dv/checkers/stn_ltm_bind.sv
