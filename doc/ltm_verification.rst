@@ -1,0 +1,128 @@
+Local tone mapper verification
+==============================
+
+stn_ltm_top is tested on its own, with its own testbench, models and cases,
+in the manner of the demosaic and the HDR merge. Every expected value comes
+from a model written from the local tone mapper interface and design
+specifications, never from the RTL. This note is the test plan.
+
+Reference models
+----------------
+
+The bit-exact model follows the Arithmetic section of the design
+specification. It computes a frame at once as arrays: Y with its saturation,
+G0 through the generated log2 table, the padded-quad substitution, the three
+reduce levels with mirrored edges, T on G3, the Laplacians and detail remaps,
+the collapse with its clamps, the gain through the exp2 table, the output
+pixels and every statistic. It imports the table values from
+``rtl/common/gen_ltm_tables.py``, which is a specification input, and checks
+them against its own evaluation of the formulas.
+
+The ports-level part lives in the scenario builder, which presents beats,
+register writes, drains and resets in order and decides each frame's snapshot,
+drops and padding from the interface specification.
+
+The floating-point model computes the same pyramid in float64 from the raw
+frame and the context: exact log2 of Y, the binomial reduce and expand with
+mirrored edges, T and F interpolated in floating point, and 2^g applied
+without rounding before the final rounding and clamp to 12 bits.
+
+Testbench
+---------
+
+The testbench of the other blocks is reused: the pixel source with blanking
+and malformed lines, the backpressuring sink, the APB master and the case
+runner. It runs on the simulator and on Verilator. The sink compares every
+output beat, the status and statistics registers after each frame, and the
+interrupt lines.
+
+Bound checkers
+--------------
+
+============================= =================================================================
+Checker                       Property
+============================= =================================================================
+AXI-Stream handshakes         tdata, tuser and tlast stable while valid and not ready; no valid
+                              in reset
+APB                           pready high outside reset; pslverr only on unmapped addresses
+output cell                   never written without a reserved entry; never overflows
+RAM wrapper                   at most one access per RAM per clock
+one output per input pixel    per frame, W·H output pixels, tuser once, tlast every W/P beats
+level stores                  no store refuses a row (st_full never asserted at a write)
+row order                     every level's rows written in order within a frame, frame by
+                              frame, with the writer's ctx
+line delay                    no output row starts before input row min(r + 61, H − 1) of its
+                              frame is written
+statistics sets               a G3 sample, quad or pixel is counted in the set of its row's ctx
+============================= =================================================================
+
+Directed cases
+--------------
+
+============================== ==================================================================
+Case                           What it checks
+============================== ==================================================================
+ltm_identity_ramp              T(x) = x − 4, identity F, open limits, a full 0 to 65535 ramp and
+                               a textured HDR scene: every pixel min((p + 8) >> 4, 4095)
+ltm_smallest_frame             64 x 64, back to back with different tables
+ltm_largest_frame              MAX_WIDTH x 4096 (reduced build for the CI run)
+ltm_odd_levels                 H = 1080 and widths giving odd sizes at every level, the extra
+                               reduce passes at the frame end and the mirrors
+ltm_mirror_edges               steps on the first and last two rows and columns of each level
+ltm_register_write_mid_frame   writes to every shadowed register during a frame, at the beat
+                               before, the cycle of and the cycle after the start beat
+ltm_geometry_change            back-to-back frames of different geometry, weights and tables
+ltm_two_contexts_wait          a frame start presented while two frames are open
+ltm_short_line_top             a short row near the top and one near the bottom of a frame,
+                               padded-quad substitution, bit-exact
+ltm_short_line_w3840           short row 101 ending at beat 400 of 960
+ltm_early_sof                  early start of frame in mid-frame, then two good frames
+ltm_long_line                  long row, and a long last row whose discard ends at tuser
+ltm_missing_sof                a frame without tuser
+ltm_illegal_geometry           two illegal frames in a row, then good frames, CONFIG_ERR
+ltm_gain_limits                limits hit both ways, and GAIN_MIN above GAIN_MAX
+ltm_clamp                      gains that push pixels past 4095, STAT_CLAMPED
+ltm_saturated_luma             weights summing above 256 and Y at 2^24 − 1
+ltm_irq_w1c                    a W1C write in the cycle an event sets the bit
+ltm_reset_mid_traffic          reset in mid-frame with the source not reset, then good frames
+ltm_access_after_reset         an APB access in the first cycle after reset
+ltm_ready70                    downstream ready 70% at random, bit-exact
+ltm_long_stalls                downstream stalled for many rows, input held, nothing lost
+ltm_narrow_frames              W/P below the full-rate limit, 64 x 64 back to back, no hang
+ltm_full_rate_limits           W/P = 98 at P = 4 with odd level sizes, no blanking, tready high
+============================== ==================================================================
+
+Targets
+-------
+
+============================================ ================================================= ==========================
+Target                                       Conditions                                        Case
+============================================ ================================================= ==========================
+tready never drops after reset, 4 px/clk out three 3840 x 128 frames back to back, no blanking, ltm_throughput_target
+                                             downstream always ready
+every pixel min(round(in/16), 4095) with     T(x) = x − 4, identity F, open limits, textured   ltm_identity_target
+(p + 8) >> 4                                 HDR scene and the full 16-bit ramp
+MAE ≤ 0.5 DN, max ≤ 2 DN at 12 bits          floating-point model, compressive T, non-identity ltm_accuracy_target
+                                             F
+interior contrast within 15%, mean ratio     two regions 10 stops apart, ±10% texture at 4 to  ltm_contrast_target
+within 10% of 2^5                            16 px, T of slope 1/2, identity F, 64 px margins
+overshoot at most half that of identity F    8-stop step, T of slope 1/2, F compressing above  ltm_halo_target
+                                             one stop, mean column profile within 64 px
+333 MHz at the slow corner                   synthesis, then the router at closure             synth-ltm, pnr
+============================================ ================================================= ==========================
+
+Coverage and mutants
+--------------------
+
+Cover points: every error event, both contexts closing in turn, a frame start
+waiting on both contexts, each level's odd and even sizes, padded quads in
+quad row 0 and below, gain limited low and high, clamped pixels, each T and
+F segment including the extension beyond 4 stops, the Y saturation, and the
+output cell full. Line and branch coverage aim at 90%.
+
+The mutant share of the tone mapper is drawn across its units, half in
+control logic (ring schedule start, store allocation and release, collapse
+start, context close, statistics set select, W1C) and half in data (luma,
+log2, reduce and expand rounding, remap sign, gain shift and clamp). Each
+mutant is run against the case named in the table, and a survivor gets a new
+case.
