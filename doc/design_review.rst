@@ -217,3 +217,45 @@ slices; the 960 and 324 flops of the read shift registers; the latency tables
 dm_geometry_change, dm_short_line, dm_reset_mid_traffic, dm_full_rate_limits,
 hdr_skew_hg_lead_2rows, hdr_frame_lost_lg, hdr_long_stalls,
 formal/stn_ring.sby, formal/stn_credit_fifo.sby).
+
+Review of the local tone mapper plan
+------------------------------------
+
+The local tone mapper plan was reviewed from the requirements and its own plan
+before its RTL was written, by working concrete cases through it. Each
+finding was checked and the plan changed. The local tone mapper design
+specification carries the fix, and L5 changed the identity target's wording.
+
+==== ========================================================= ======== ========================================================== ==========================================
+#    Failing case                                              Severity Fix                                                        Covered by
+==== ========================================================= ======== ========================================================== ==========================================
+L1   3840 x 128 frames back to back. The next frame's first    high     Two counting sets, chosen by each row's context bit, each  ltm_throughput_target with statistics
+     G3 rows form about 31 and 47 row times after it starts,            latched and cleared when its own context closes.           checked per frame; statistics-set
+     while the current frame's context closes about 61 row                                                                         checker
+     times after, so with one counting set two of every
+     eight G3 rows land in the wrong frame's histogram.
+L2   A G1 store of about 15 rows. Collapse of quad row 8p + 2  high     Every store sized from its worst-case hold, counting the   ltm_long_stalls, ltm_odd_levels,
+     still reads G1 rows 4p to 4p + 2 while the input-driven            rows still being written (G1 18 rows), each size derived   ltm_full_rate_limits; level store
+     reduce writes up to row 4p + 16, so the reduce stalls              in the specification. The reduce units follow the input    checker
+     the input while the raw ring has room, row 4p + 14                 with no start condition.
+     never completes and nothing frees.
+L3   A short raw row 101 at W = 3840 ends at beat 400 of 960,  high     The ingress marks each padded beat. A quad with a padded   ltm_short_line_w3840,
+     after 800 of its quads have entered the reduce with                pixel takes the G0 of the quad above, from a one-row       ltm_short_line_top, ltm_early_sof
+     their own luma, so a flag known at the row's end cannot            buffer in both luma units and in the model, and each raw
+     drive a per-quad substitution and pyramid, collapse and            ring row keeps where its padding starts.
+     model disagree.
+L4   Rows started as soon as their data is ready. The          high     Output row r starts only when input row min(r + 61, H − 1) ltm_throughput_target,
+     lookahead is 22 quad rows at i = 8p and 28 at 8p + 2               is written, D = 61 being the worst case of the chain at    ltm_full_rate_limits,
+     plus each level's own wait, so output rows 0 to 3 leave            the full-rate width, with a 65-row raw ring; the           ltm_narrow_frames; line delay checker
+     at about 50 row times and row 4 at about 64.5, a gap of            specification gives D, that width and the ring size from
+     about 10,000 clocks at W = 3840, and at W = 128 the                the chain's latencies.
+     chain's latencies overflow a 64-row ring.
+L5   Identity target on a full-range ramp. Inputs 65528 to     medium   The target is min(round(in/16), 4095) with the             ltm_identity_target
+     65535 give round(in/16) = 4096, which the 12-bit output            specification's rounding, still checked on every pixel of
+     clamps to 4095, so eight codes fail for any design.                the full ramp.
+==== ========================================================= ======== ========================================================== ==========================================
+
+Checks that held: the 28-quad-row lookahead, the identity G'0 = G0 + c for a
+whole number c of LSBs with G and G' expanded alike, the reach of the
+contrast and halo targets inside their 64-pixel margins, and the ring and
+memory sizes.
