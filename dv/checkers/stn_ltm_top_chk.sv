@@ -30,11 +30,7 @@ module stn_ltm_top_chk #(
     input logic                           irq_error
 );
 
-  localparam logic [11:0] LTM_REG_GEOMETRY = 12'h008;
-  localparam logic [11:0] LTM_REG_IRQ_ENABLE = 12'h034;
-  localparam logic [11:0] LTM_REG_IRQ_STATUS = 12'h030;
-  localparam int LTM_MIN_WIDTH = 64;
-  localparam int LTM_MIN_HEIGHT = 64;
+  `include "stn_ltm_consts.vh"
 
   // Assertions sample the reset synchronously through disable iff, which is intended.
   /* verilator lint_off SYNCASYNCNET */
@@ -205,8 +201,8 @@ module stn_ltm_top_chk #(
   wire         changes_now = geometry_next != geometry;
 
   function automatic bit legal(logic [31:0] value);
-    int width = int'(value[13:0]);
-    int height = int'(value[28:16]);
+    int width = int'(value[WIDTH_W-1:0]);
+    int height = int'(value[16+:HEIGHT_W]);
     return width % 4 == 0 && width >= LTM_MIN_WIDTH && width <= MAX_WIDTH && height % 2 == 0 &&
         height >= LTM_MIN_HEIGHT && height <= MAX_HEIGHT;
   endfunction

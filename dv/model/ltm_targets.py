@@ -181,7 +181,7 @@ def halo(case):
 
 def line_delay(case):
     """Every output row r after input row min(r + D, H - 1), and in unstalled flow a fixed
-    delay from the last beat of input row r to the first beat of output row r"""
+    delay from the last beat of input row r + D to the first beat of output row r"""
     target = case.targets["line_delay"]
     ahead = target["rows"]
     rows = case.row_times()
@@ -198,17 +198,17 @@ def line_delay(case):
             start = rows["M"][(index, row)][0]
             after.append(start - rows["S"][needed][1])
             if row + ahead <= height - 1:
-                delays.append(start - rows["S"][(index, row)][1])
+                delays.append(start - rows["S"][needed][1])
     if not delays:
         raise ValueError("no row to measure")
     row_clocks = frames[0][1]["cfg"]["width"] // case.ppc
     lowest, highest = min(delays), max(delays)
     passed = min(after) >= target.get("after_min", 1) and lowest == highest == target["delay"]
-    text = ("line_delay: output row after input row r + %d by %d to %d clocks; last beat of input "
-            "row r to output row r %d to %d clocks (%d rows of %d clocks + %d) over %d rows "
-            "(limits after %d, delay %d)" % (
-                ahead, min(after), max(after), lowest, highest, lowest // row_clocks, row_clocks,
-                lowest % row_clocks, len(delays), target.get("after_min", 1), target["delay"]))
+    text = ("line_delay: output row r after input row min(r + %d, H - 1) by %d to %d clocks; last "
+            "beat of input row r + %d to output row r %d to %d clocks over %d rows, line delay %d "
+            "rows of %d clocks + %d (limits after %d, delay %d)" % (
+                ahead, min(after), max(after), ahead, lowest, highest, len(delays), ahead, row_clocks,
+                lowest, target.get("after_min", 1), target["delay"]))
     return text, passed
 
 

@@ -6,19 +6,11 @@ module tb_ltm_top #(
 
   localparam IN_W = 16 * PIXELS_PER_CLOCK;
   localparam OUT_W = 12 * PIXELS_PER_CLOCK;
-  localparam logic [11:0] REG_ID = 12'h000;
-  localparam logic [11:0] REG_IRQ_STATUS = 12'h030;
-  localparam logic [11:0] REG_ERR_STATUS = 12'h038;
-  localparam logic [11:0] REG_STATUS = 12'h03C;
-  localparam logic [11:0] REG_FRAME_COUNT = 12'h040;
-  localparam logic [11:0] REG_FRAME_STATUS = 12'h044;
-  localparam logic [11:0] REG_STAT_GAIN_LIMITED = 12'h048;
-  localparam logic [11:0] REG_STAT_CLAMPED = 12'h04C;
-  localparam logic [11:0] REG_HIST_BASE = 12'h080;
-  localparam int HIST_BINS = 32;
-  localparam logic [31:0] ID_VALUE = 32'h534E_4C01;
-  localparam logic [31:0] ERR_BITS = 32'h0000_001F;
-  localparam logic [31:0] FRAME_ERR_BITS = 32'h0000_001F;
+  // The common registers keep the addresses of stn_top, whose names the shared bench code uses
+  `include "stn_ltm_consts.vh"
+
+  localparam logic [31:0] ERR_BITS = 32'h0000_004F;
+  localparam logic [31:0] FRAME_ERR_BITS = 32'(LTM_FST_MASK);
   localparam logic [31:0] STATUS_BITS = 32'h0000_0007;
   localparam int SETTLE = 1;  // after the falling edge, before sampling the DUT
 
@@ -102,16 +94,17 @@ module tb_ltm_top #(
 
   // BACKGROUND READS
   function automatic logic [11:0] background_address(int unsigned pick);
-    case (pick % 9)
+    case (pick % 10)
       0: return REG_ID;
       1: return REG_IRQ_STATUS;
       2: return REG_ERR_STATUS;
       3: return REG_STATUS;
       4: return REG_FRAME_COUNT;
       5: return REG_FRAME_STATUS;
-      6: return REG_STAT_GAIN_LIMITED;
-      7: return REG_STAT_CLAMPED;
-      default: return REG_HIST_BASE + 12'(4 * ((pick >> 8) % HIST_BINS));
+      6: return LTM_REG_STAT_LIMITED;
+      7: return LTM_REG_STAT_CLAMPED;
+      8: return LTM_REG_STAT_FLAGGED;
+      default: return LTM_REG_HIST_BASE + 12'(4 * ((pick >> 8) % LTM_HIST_BINS));
     endcase
   endfunction
 
@@ -122,7 +115,7 @@ module tb_ltm_top #(
     string problem = "";
     if (slverr) problem = "pslverr";
     case (addr)
-      REG_ID: if (value !== ID_VALUE) problem = "wrong ID";
+      REG_ID: if (value !== LTM_ID_VALUE) problem = "wrong ID";
       REG_IRQ_STATUS: begin
         if ((value & ~32'h3) != 0) problem = "IRQ_STATUS bit outside [1:0] set";
         if ((sticky_irq & ~value) != 0) problem = "IRQ_STATUS bit fell without a W1C write";
