@@ -1,7 +1,7 @@
 def build(s):
     # Back-to-back frames at full rate whose first base rows form before the previous frame
     # closes. Every statistic of each frame is read when its frame-done interrupt rises and
-    # must be that frame's own.
+    # must be that frame's own. The last frame's interrupt is cleared by its own timed write.
     width, height = 392, 64
     s.program(width, height)
     s.clear_status()
@@ -11,4 +11,4 @@ def build(s):
     for low, high in ranges:
         s.frame(scenes.hdr_texture(height, width, low=low, high=high))
     s.drain()
-    s.check_results()
+    s.check_results(irq=False)
