@@ -87,6 +87,7 @@ test:
 	$(PYTHON) dv/model/selftest.py
 	$(PYTHON) dv/model/dm_selftest.py
 	$(PYTHON) dv/model/hdr_selftest.py
+	$(PYTHON) dv/model/ltm_selftest.py
 	$(PYTHON) dv/run_tests.py --list dv/tests/ci.txt
 
 # Line and branch coverage of the RTL on Verilator over the CI tests

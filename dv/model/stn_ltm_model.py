@@ -4,7 +4,8 @@ run(frames, regs_per_frame, params) -> (outputs, stats), one entry per input fra
 
 - frames: each a 2-D array of 16-bit pixels (a well-formed frame), a list of rows of any length
   (a short or long row is malformed as given, and fewer rows than the geometry make the next
-  frame's start early), or a dict {"rows": rows, "sof": False} for a frame sent without tuser.
+  frame's start early), or a dict {"rows": rows} with "sof": False for a frame sent without
+  tuser and "row_open": True for a last row sent without tlast.
 - regs_per_frame: per frame a context dict (keys of default_cfg, register units), a list of
   (address, data) writes, or None to keep the registers. Writes go in before the frame's first beat.
 - params: build parameters (PIXELS_PER_CLOCK, MAX_WIDTH, MAX_HEIGHT). Given "pad_start" and
@@ -550,8 +551,10 @@ class LtmModel(m.TnrModel):
 def frame_beats(frame, ppc):
     """(pixels, tuser, tlast) of one input frame"""
     sof = True
+    row_open = False
     if isinstance(frame, dict):
         sof = frame.get("sof", True)
+        row_open = frame.get("row_open", False)
         rows = frame["rows"]
     else:
         rows = frame
@@ -562,7 +565,8 @@ def frame_beats(frame, ppc):
             raise ValueError("row %d of %d pixels at %d pixels per clock" % (y, len(row), ppc))
         for x in range(0, len(row), ppc):
             first = int(sof and y == 0 and x == 0)
-            beats.append((row[x:x + ppc], first, int(x + ppc == len(row))))
+            last = x + ppc == len(row) and not (row_open and y == len(rows) - 1)
+            beats.append((row[x:x + ppc], first, int(last)))
     return beats
 
 
@@ -585,7 +589,7 @@ def run_model(frames, regs_per_frame, build=None):
 def per_frame(value, index, count):
     if value is None:
         return None
-    if count == 1 and np.ndim(value) == 1:
+    if count == 1 and len(value) != 1:
         return value
     return value[index]
 
