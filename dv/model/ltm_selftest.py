@@ -406,6 +406,18 @@ def ports_cases():
     check("second frame takes its new tone curve", outputs[1], np.minimum((good + 4) >> 3, 4095))
     check("first frame keeps its own", outputs[0], np.minimum((good + 8) >> 4, 4095))
 
+    # a reset cuts a frame: only rows r with input row r + 61 in can have left
+    tall = rng.integers(0, 65536, (128, width))
+    model, _ = lm.run_model([], [], None)
+    for addr, data in lm.cfg_to_writes(lm.identity_cfg(width, 128)):
+        model.write(addr, data)
+    for pixels, tuser, tlast in lm.frame_beats(rows_of(tall)[:100], model.ppc):
+        model.beat(pixels, tuser, tlast)
+    model.reset()
+    beats = [item for item in model.expect if isinstance(item, tuple)]
+    check("rows out before a reset", [len(beats), model.expect[-1]], [39 * width // 4, "X"])
+    check("last row before a reset", (beats[-1][0] >> 36) & 0xFFF, min((int(tall[38, -1]) + 8) >> 4, 4095))
+
     # registers
     regs = lm.LtmRegisters()
     check("reset values", [regs.read(a) for a in (lm.REG_ID, lm.REG_LUMA_TOP, lm.REG_LUMA_BOTTOM,

@@ -1,21 +1,18 @@
 """Bit-exact model of stn_ltm_top.
 
-run(frames, regs_per_frame, params) -> (outputs, stats), one entry per input frame:
+run(frames, regs_per_frame, params) -> (outputs, stats), one entry of each per input frame.
 
-- frames: each a 2-D array of 16-bit pixels (a well-formed frame), a list of rows of any length
-  (a short or long row is malformed as given, and fewer rows than the geometry make the next
-  frame's start early), or a dict {"rows": rows} with "sof": False for a frame sent without
-  tuser and "row_open": True for a last row sent without tlast.
-- regs_per_frame: per frame a context dict (keys of default_cfg, register units), a list of
-  (address, data) writes, or None to keep the registers. Writes go in before the frame's first beat.
-- params: build parameters (PIXELS_PER_CLOCK, MAX_WIDTH, MAX_HEIGHT). Given "pad_start" and
-  "flags" (per frame, or one list for a single frame), the frames have already been through an
-  ingress: each array is processed with its context as is.
-- outputs: the RAW12 frame, or None when the frame was dropped or never completed.
-- stats: per frame "histogram" (32 bins of G3), "limited", "clamped", "flagged", "status",
-  "pad_start" (first padded pixel of each row) and "flags", or None as above.
+A frame is a 2-D array of 16-bit pixels, or a list of rows of any length, in which a short or
+long row is malformed as given and missing rows make the next frame's start early. A dict
+{"rows": rows} may add "sof": False (no tuser) and "row_open": True (no tlast on the last row).
+The entry of regs_per_frame is a context (keys of default_cfg), a list of (address, data) writes,
+or None, and is written before the frame's first beat. params holds the build parameters. When it
+also holds "pad_start" and "flags", per frame or as one list for a single frame, the arrays are
+taken as the ingress delivered them and processed with their contexts directly.
 
-process_frame(image, cfg, pad_start, flags) gives every intermediate plane of one frame.
+An output is the RAW12 frame, or None for a dropped or unfinished frame. Stats hold "histogram",
+"limited", "clamped", "flagged", "status", "pad_start" (first padded pixel of each row) and
+"flags". process_frame gives every intermediate plane of one frame.
 """
 import os
 import sys
