@@ -13,6 +13,7 @@ rtl/common/stn_lut_interp.v
 rtl/common/stn_ltm_log2_rom.v
 rtl/common/stn_ltm_exp2_rom.v
 rtl/units/stn_ingress.v
+rtl/units/stn_ltm_regs_stats.v
 rtl/units/stn_ltm_regs.v
 rtl/units/stn_ltm_luma.v
 rtl/units/stn_ltm_reduce.v
