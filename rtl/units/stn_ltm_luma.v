@@ -114,8 +114,9 @@ module stn_ltm_luma #(
                 first_q   <= in_first && !in_g0_row;
                 bank_q    <= bank_q ^ in_g0_row;
             end else begin
-                beat_q  <= beat_q + 1'b1;
-                first_q <= in_first;
+                beat_q    <= beat_q + 1'b1;
+                row_odd_q <= in_odd;
+                first_q   <= in_first;
             end
         end
     end

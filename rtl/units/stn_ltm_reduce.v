@@ -121,6 +121,7 @@ module stn_ltm_reduce #(
                 y_q <= y_in + 1'b1;
             end else begin
                 x_q <= x_q + 1'b1;
+                y_q <= y_in;
             end
         end
     end
