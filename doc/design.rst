@@ -295,7 +295,11 @@ stn_ingress
 The ingress is shared with the demosaic and the HDR merge block. The HDR
 block pairs two streams and uses the skip and frame-end controls (HDR merge
 design specification, section Ingress pairing controls), which stn_top ties
-low. With both low the ingress behaves as described here.
+low. With both low the ingress behaves as described here. Its consumer may
+hold ``band_ready`` low only at the first beat of a row, because a granted
+frame start does not test the output register. Its pixel width
+PIXEL_W is 12 by default, and the three blocks build it so. A beat carries
+P·PIXEL_W bits.
 
 ================== ===== ========= ==========================================================
 Signal             Dir   Width     Meaning
@@ -312,12 +316,16 @@ regs_sof_ctx       in    1         with the ack: context of the granted frame
 regs_frame_end     in    1         pulse, end the open frame, tied low here
 ing_valid          out   1         regenerated stream to the band, exactly W x H pixels
 band_ready         in    1
-ing_data           out   12P
+ing_data           out   P·PIXEL_W
 ing_ctx            out   1
 ing_sof            out   1         first beat of a frame
 ing_eol            out   1         last beat of a row
 ing_eof            out   1         last beat of a frame
 ing_flag           out   1         with ``ing_eol``: the row is flagged
+ing_pad            out   1         the beat is zeros put in by the ingress (the rest of a short
+                                   row, or the rows after an early or forced frame end); the
+                                   padded beats of a row are always its last ones. No block of
+                                   this repository reads it
 ing_err            out   4         pulses, bit order of ERR_STATUS[3:0]
 ing_err_ctx        out   1         frame of ``ing_err``
 ing_cfg_err        out   1         pulse, a frame was dropped
@@ -502,21 +510,35 @@ stn_fifo            synchronous FIFO with valid/ready on both sides
 stn_reset_sync      two-flop reset synchronizer, asynchronous assert
 stn_rcp_rom         the reciprocal table, a generated constant table
 stn_recip           NORM and RCP around the table
-stn_lut_interp      17-knot table with linear interpolation
+stn_lut_interp      table of 17 knots by default, with linear interpolation
 stn_ratio           the RATIO product and rounded shift, in two stages, for the temporal blend,
                     every tap of the spatial filter and the demosaic's chroma filter
+stn_stream_out      output FIFO with per-beat credits and the AXI4-Stream framing of the
+                    demosaic and the HDR merge
+stn_apb             APB4 access of the three register units: word decode, byte strobes,
+                    ``pready`` and the registered read data and ``pslverr``
+stn_regs_lut        one lookup table of a register unit, with an optional ceiling
 =================== ===========================================================================
 
 The arithmetic cells have no reset, no build parameters and a fixed latency,
 which the include file repeats for the units that align with them:
 
-- ``stn_lut_interp #(ENTRY_W, OUT_W, ROUND_SHIFT)``: ports ``clk``,
-  ``table_in`` (17 x ENTRY_W, knot k at [k·ENTRY_W +: ENTRY_W]), ``index``
-  (12 bits, k = index[11:8], f = index[7:0]) and ``value`` (OUT_W bits)
-  = (256·T[k] + (T[k+1] − T[k])·f + 2^(ROUND_SHIFT−1)) >> ROUND_SHIFT, after
-  LUT_LAT clocks. SIGMA uses (12, 12, 8) before its clamp, the range weight
-  (8, 12, 4) and alpha (8, 8, 8) with knot 16 tied to zero. Saturation at
-  index 4096 is left to the caller.
+- ``stn_lut_interp #(ENTRY_W, OUT_W, ROUND_SHIFT, KNOTS, INDEX_W, FRAC_W,
+  SIGNED, EXTEND)``: ports ``clk``, ``table_in`` (KNOTS x ENTRY_W, knot k at
+  [k·ENTRY_W +: ENTRY_W]), ``index`` (INDEX_W bits, k = index >> FRAC_W,
+  f = index − k·2^FRAC_W) and ``value`` (OUT_W bits)
+  = (2^FRAC_W·T[k] + (T[k+1] − T[k])·f + 2^(ROUND_SHIFT−1)) >> ROUND_SHIFT,
+  rounded half up, after LUT_LAT clocks. The defaults (17, 12, 8, 0, 0) are
+  the cell of this block, with a 4-bit k and an 8-bit f. SIGMA uses
+  (12, 12, 8) before its clamp, the range weight (8, 12, 4) and alpha
+  (8, 8, 8) with knot 16 tied to zero. Saturation at index 4096 is left to the
+  caller. With SIGNED = 1 the knots and the value are two's complement. With
+  EXTEND = 1, k is held at KNOTS − 2 for every index past the last segment's
+  start, so f grows past 2^FRAC_W and the last segment's slope goes on, and
+  OUT_W must hold the extended values, because the value is the low OUT_W
+  bits of the result. Otherwise the index must stay below
+  (KNOTS − 1)·2^FRAC_W. The first stage registers T[k], T[k+1] − T[k] and f,
+  and the second the one product with its sum.
 - ``stn_recip #(IN_W)``: ports ``clk``, ``x`` (IN_W bits, x > 0), ``rcp``
   (18 bits, RCP(NORM(x))) and ``msb`` (MSB_W bits, msb(x)), after RECIP_LAT
   clocks.
@@ -528,3 +550,49 @@ which the include file repeats for the units that align with them:
   6 + k bits, msb − 4 and 2^(msb−4), and the second the rounded shift. Both
   filters of ``stn_top`` use k = 0. The demosaic's chroma filter takes a
   distance in quarters of a DN with k = 2.
+
+The output cell ``stn_stream_out #(DATA_W, DEPTH, FLAGS)`` holds DEPTH beats
+in ``stn_credit_fifo``, each stored with its sof, eol, eof, context bit and
+FLAGS row flags. A beat is issued against a credit and written some clocks
+later, and it is never refused.
+
+================== ===== ========= ==========================================================
+Signal             Dir   Width     Meaning
+================== ===== ========= ==========================================================
+ring_issue         in    1         a beat was issued, one entry is reserved
+out_credit         out   1         registered, an entry can be reserved this clock
+in_valid           in    1         an issued beat is written
+in_data            in    DATA_W
+in_ctx             in    1
+in_sof             in    1         first beat of a frame
+in_eol             in    1         last beat of a row
+in_eof             in    1         last beat of a frame
+in_flags           in    FLAGS     with ``in_eol``: the row's flags
+m_axis_*           out   —         output stream, ``tuser`` and ``tlast`` low while
+                                   ``tvalid`` is low
+out_frame_done     out   1         pulse in the cycle the frame's last beat is accepted
+out_done_ctx       out   1         with ``out_frame_done``
+out_row_flags      out   FLAGS     pulses in the cycle the last beat of a row is accepted,
+                                   its flags
+out_flag_ctx       out   1         with any bit of ``out_row_flags``
+================== ===== ========= ==========================================================
+
+``stn_apb`` has no parameters. It takes the APB port of its register unit
+(``psel``, ``penable``, ``pwrite``, ``paddr``, ``pstrb``, ``pprot``,
+``prdata``, ``pready``, ``pslverr``) and gives the unit the word address
+``word`` (``paddr`` without its two byte bits), ``write_en`` (the access
+phase of a write) and ``wmask`` (``pstrb`` widened to 32 bits). The unit
+returns the addressed word's value on ``read_data`` and whether the word
+exists on ``read_mapped``. Both are registered in the setup phase, so every
+access takes two cycles, ``pready`` is the synchronized reset, and
+``pslverr`` is high in the access phase of an access to an unmapped word,
+read or write. ``pprot`` is ignored. Which words are writable and how a write
+merges into a field stay in the register unit.
+
+``stn_regs_lut #(ENTRIES, WIDTH, FIRST, LIMIT)`` holds ENTRIES values of
+WIDTH bits at the word addresses FIRST to FIRST + ENTRIES − 1, each written
+through ``wmask`` and read back zero-extended on ``read_data`` with
+``read_hit``. With LIMIT above zero, a merged value above LIMIT is stored as
+LIMIT. Its ports are ``clk``, ``rst_n``, ``write_en``, ``word``, ``wdata``,
+``wmask``, ``values`` (ENTRIES x WIDTH, entry k at [k·WIDTH +: WIDTH]),
+``read_hit`` and ``read_data``.

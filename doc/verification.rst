@@ -581,7 +581,7 @@ tlast beat of a short row for ERROR.
 Unit testbenches
 ----------------
 
-Four units are also tested alone, each with stand-ins for its neighbours that
+Four units and the interpolation cell are also tested alone, the units with stand-ins for its neighbours that
 follow the row-flow rules of the design specification. A testbench drives its
 inputs on the falling clock edge and samples on the rising edge, and every
 driver thread has its own random stream seeded by ``+seed``, so a run repeats
@@ -598,10 +598,18 @@ stn_snr   model windows, two contexts interleaved      model (``unit_vectors.py 
 stn_me    model frames as current and reference pairs  model (``unit_vectors.py me``)   R 2, R 1, R 3, P 2
 stn_band  random frames 16, 20, 64 by 8, 10, 24        own computation in the bench     P 4, P 2, R 1, R 3
 stn_refrd random frames up to 4096 wide, AXI errors    own computation in the bench     MAX_READS 2, 8, 16, P 2, ADDR_WIDTH 40
+lut       random tables and tables of alternating      own computation in the bench     default, 8-bit knots, 33
+interp    extremes, random indices, knot starts and                                     signed knots, EXTEND 1
+          the ends of the index range
 ========= ============================================ ================================ ===========================
 
 The builds and the vector generation are in ``dv/unit/<unit>/unit.json``, and
-``python3 dv/run_tests.py unit/band`` runs one unit in all its builds.
+``python3 dv/run_tests.py unit/band`` runs one unit in all its builds. The
+interpolation cell's bench is ``unit/lut_interp``. Its third build is the
+tone mapper's T table (33 signed 18-bit knots, 16-bit index, 11-bit
+fraction), and its fourth the detail remap (17 unsigned 16-bit knots, 10-bit
+fraction, EXTEND 1, with a 24-bit output so that the extended values are
+compared whole).
 
 stn_snr
 ~~~~~~~
@@ -762,13 +770,21 @@ only, stn_top reaches 1960/1964 lines (99.8 %) and 881/888 branches
 (99.2 %); the ingress has grown by its two pairing controls. Five exclusions
 fall in stn_top's own files and the reciprocal table's in the common group.
 
-The stn_top points never reached are two ingress branches (the granted first
-beat of a frame waiting for ``out_free``, and a cycle without a beat while a
-long line is discarded) and the REF_BASE0_HI and REF_BASE1_HI registers at
-``ADDR_WIDTH`` 32. A frame granted while the output is backpressured, a
-discard with the source idle for a cycle, and accesses of both HI registers
-in a top-level ``ADDR_WIDTH`` 40 build would close them. The HDR merge's
-misses are listed in its verification notes.
+Two ingress branches that no test reached are closed. A cycle without a beat
+while a long line is discarded is reached by the last frame of
+long_line_discards, whose source sends at half rate. A granted first beat
+waiting for the output register cannot happen, so the branch is removed. With
+no open frame the register holds at most a frame's last beat, never the first
+beat of a row (a legal row has four beats or more), and every consumer keeps
+``band_ready`` high from a row's first beat to its last (the band's and the
+rings' ready is high while a row is open). ``stn_ingress_chk`` asserts both
+the consumer's rule (a_ready_in_row) and that a granted frame start finds the
+output free (a_granted_start_free), in the benches of all three blocks.
+
+The stn_top points never reached are the REF_BASE0_HI and REF_BASE1_HI
+registers at ``ADDR_WIDTH`` 32. Accesses of both in a top-level
+``ADDR_WIDTH`` 40 build would close them. The HDR merge's misses are listed
+in its verification notes.
 
 Gate level and equivalence
 --------------------------

@@ -100,6 +100,12 @@ module stn_hdr_top #(
     wire                          ing_lg_cfg_err;
     wire                          ing_lg_in_frame;
 
+    // The rings take padded beats as pixels and need no mark of them.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire                          ing_hg_pad;
+    wire                          ing_lg_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // RINGS
     wire                          ring_hg_ready;
     wire                          ring_lg_ready;
@@ -251,6 +257,7 @@ module stn_hdr_top #(
         .ing_eol        (ing_hg_eol),
         .ing_eof        (ing_hg_eof),
         .ing_flag       (ing_hg_flag),
+        .ing_pad        (ing_hg_pad),
         .ing_err        (ing_hg_err),
         .ing_err_ctx    (ing_hg_err_ctx),
         .ing_cfg_err    (ing_hg_cfg_err),
@@ -284,6 +291,7 @@ module stn_hdr_top #(
         .ing_eol        (ing_lg_eol),
         .ing_eof        (ing_lg_eof),
         .ing_flag       (ing_lg_flag),
+        .ing_pad        (ing_lg_pad),
         .ing_err        (ing_lg_err),
         .ing_err_ctx    (ing_lg_err_ctx),
         .ing_cfg_err    (ing_lg_cfg_err),
@@ -391,22 +399,22 @@ module stn_hdr_top #(
     );
 
     // OUTPUT
-    stn_hdr_out #(
-        .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
-        .MAX_WIDTH       (MAX_WIDTH)
+    stn_stream_out #(
+        .DATA_W(HDR_OUT_W),
+        .DEPTH (HDR_OUT_DEPTH),
+        .FLAGS (2)
     ) u_out (
         .clk           (clk),
         .rst_n         (rst_sync_n),
         .ring_issue    (ring_issue),
         .out_credit    (out_credit),
-        .merge_valid   (merge_valid),
-        .merge_data    (merge_data),
-        .merge_ctx     (merge_ctx),
-        .merge_sof     (merge_sof),
-        .merge_eol     (merge_eol),
-        .merge_eof     (merge_eof),
-        .merge_hg_flag (merge_hg_flag),
-        .merge_lg_flag (merge_lg_flag),
+        .in_valid      (merge_valid),
+        .in_data       (merge_data),
+        .in_ctx        (merge_ctx),
+        .in_sof        (merge_sof),
+        .in_eol        (merge_eol),
+        .in_eof        (merge_eof),
+        .in_flags      ({merge_lg_flag, merge_hg_flag}),
         .m_axis_tvalid (m_axis_tvalid),
         .m_axis_tready (m_axis_tready),
         .m_axis_tdata  (m_axis_tdata),

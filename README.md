@@ -53,7 +53,7 @@ lower gradient, red and blue are rebuilt from color differences, and the
 differences are smoothed by an edge-preserving chroma filter.
 
 ```
- s_axis ──► stn_ingress ──► raw ring ──► stn_dm_green ──► interp ring ──► stn_dm_rb ──► chroma ring ──► stn_dm_chroma ──► stn_dm_out ──► m_axis
+ s_axis ──► stn_ingress ──► raw ring ──► stn_dm_green ──► interp ring ──► stn_dm_rb ──► chroma ring ──► stn_dm_chroma ──► stn_stream_out ──► m_axis
  APB ◄──► stn_dm_regs (registers, two frame contexts, interrupts, statistics) ──► every unit
 ```
 
@@ -95,7 +95,7 @@ object is never drawn from two captures.
 
 ```
  s_hg_axis ──► stn_ingress (HG) ──► HG ring ──┐                      ┌──► stn_hdr_motion ── wm ──┐
-                                              ├── one read schedule ─┤                           ├──► stn_hdr_merge ──► stn_hdr_out ──► m_axis
+                                              ├── one read schedule ─┤                           ├──► stn_hdr_merge ──► stn_stream_out ──► m_axis
  s_lg_axis ──► stn_ingress (LG) ──► LG ring ──┘   (stn_hdr_ring)     └──► center pixels ─────────┘
  APB ◄──► stn_hdr_regs (registers, pairing of the streams, two frame contexts, interrupts, statistics) ──► every unit
 ```
@@ -119,7 +119,7 @@ object is never drawn from two captures.
   lead by two rows with no stall. The line delay is 3 rows plus 38 clocks after the later
   stream's row, plus a frame start wait of 0 to 4 clocks (2 when LG joins HG's pair with no
   gap).
-- The demosaic's credit FIFO cell at the output, so backpressure pauses the ring reads and never
+- The output cell of the demosaic (`stn_stream_out`), so backpressure pauses the ring reads and never
   stalls a pipeline. Full rate for back-to-back pairs with no blanking when W/P ≥ 21.
 - The shared ingress on each stream, with its two pairing controls, so the same recovery from
   short and long lines, missing and early start of frame and illegal geometry. APB4 registers
@@ -145,7 +145,7 @@ object is never drawn from two captures.
 The test command is `make ci`, which runs:
 
 - `make lint`: Verilator `-Wall` and slang on the eight shipped builds of `stn_top` and the four
-  each of `stn_dm_top` and `stn_hdr_top`;
+  each of `stn_dm_top` and `stn_hdr_top`, and on `stn_ingress` alone with 16-bit pixels;
 - `make test`: the self-tests of the three reference models, then every top-level scenario, target,
   build variant and unit testbench of `dv/tests/ci.txt`, bit-exact against the reference models;
 - `make elab`: the synthesis tool's design check (no latch, loop, undriven or multiply driven net);
@@ -348,10 +348,9 @@ proof yet, so it is not part of the release.
 - The vectors of a block row that contains a flagged input row are searched on its zero-padded data.
   Rows inside the flag footprint are spatial-only; other rows of that block row blend with those
   vectors, limited by the motion table's fallback.
-- Three branches of the shared ingress are never reached by a test: a granted first beat waiting
-  for the output, a cycle without a beat while a long line is discarded, and a pairing frame end
-  in the same clock as the open frame's last beat. The HDR case builder cannot time a stream held
-  by its full ring to the clock, so it cannot place the last one.
+- One branch of the shared ingress is never reached by a test: a pairing frame end in the same
+  clock as the open frame's last beat. The HDR case builder cannot time a stream held by its full
+  ring to the clock, so it cannot place it.
 - Demosaic: the chroma ring's 168-bit beat fits only once into a 256-bit word, so its 44 macros
   use 66% of their bits (design specification, Row RAM packing).
 - Demosaic: the scene with four times the color content of the CPSNR case's edge scenes, which
@@ -375,6 +374,3 @@ proof yet, so it is not part of the release.
 - HDR merge: the equivalence tool gave no answer on mutants M61 and M62 of stn_hdr_motion after
   1,549 s, so both are proved equivalent by Yosys's equivalence passes instead
   (`dv/mutants/equiv/stn_hdr_motion_equiv.sh`).
-- HDR merge: its table registers (`stn_hdr_regs_lut`) repeat the register file's table cell with a
-  ceiling on stored values, because that cell belongs to the released `stn_top` and was left as it
-  is, and the three register units each carry the same APB decode.
