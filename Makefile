@@ -33,6 +33,14 @@ P_hdr_ppc2      := PIXELS_PER_CLOCK=2
 P_hdr_width256  := MAX_WIDTH=256
 P_hdr_width8192 := MAX_WIDTH=8192
 
+# Local tone mapper: its file list and shipped builds
+LTM_RTL_LIST    := rtl/stn_ltm_top.f
+LTM_BUILDS      := ltm_default ltm_ppc2 ltm_width256 ltm_width8192
+P_ltm_default   :=
+P_ltm_ppc2      := PIXELS_PER_CLOCK=2
+P_ltm_width256  := MAX_WIDTH=256
+P_ltm_width8192 := MAX_WIDTH=8192
+
 # The ingress alone at the tone mapper's 16-bit pixels
 INGRESS_FILES   := rtl/common/stn_fifo.v rtl/units/stn_ingress.v
 
@@ -61,6 +69,11 @@ lint-verilator:
 	  echo "verilator lint: $$b"; \
 	  verilator --lint-only -Wall -Irtl/include rtl/stn_lint.vlt -f $(HDR_RTL_LIST) $(MACROS) --top-module stn_hdr_top $$params; \
 	done
+	@set -e; for b in $(LTM_BUILDS); do \
+	  params=""; for p in $$(make -s --no-print-directory print-params B=$$b); do params="$$params -G$$p"; done; \
+	  echo "verilator lint: $$b"; \
+	  verilator --lint-only -Wall -Irtl/include rtl/stn_lint.vlt -f $(LTM_RTL_LIST) $(MACROS) --top-module stn_ltm_top $$params; \
+	done
 	@echo "verilator lint: stn_ingress PIXEL_W=16"
 	@verilator --lint-only -Wall -Irtl/include rtl/stn_lint.vlt $(INGRESS_FILES) --top-module stn_ingress -GPIXEL_W=16
 
@@ -80,12 +93,17 @@ lint-slang:
 	  echo "slang lint: $$b"; \
 	  slang -q -Irtl/include -f $(HDR_RTL_LIST) $(MACROS) --top stn_hdr_top $$params; \
 	done
+	@set -e; for b in $(LTM_BUILDS); do \
+	  params=""; for p in $$(make -s --no-print-directory print-params B=$$b); do params="$$params -G $$p"; done; \
+	  echo "slang lint: $$b"; \
+	  slang -q -Irtl/include -f $(LTM_RTL_LIST) $(MACROS) --top stn_ltm_top $$params; \
+	done
 	@echo "slang lint: stn_ingress PIXEL_W=16"
 	@slang -q -Irtl/include $(INGRESS_FILES) --top stn_ingress -G PIXEL_W=16
 
 # Verible formatting of the RTL in place, with the project's settings
 format:
-	verible-verilog-format --flagfile=rtl/verible.flags --inplace rtl/stn_top.v rtl/stn_dm_top.v rtl/stn_hdr_top.v rtl/units/*.v rtl/common/*.v
+	verible-verilog-format --flagfile=rtl/verible.flags --inplace rtl/stn_top.v rtl/stn_dm_top.v rtl/stn_hdr_top.v rtl/stn_ltm_top.v rtl/units/*.v rtl/common/*.v
 
 print-params:
 	@echo $(P_$(B))
