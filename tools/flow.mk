@@ -30,6 +30,12 @@ elab:
 	  gatesyn lint --top stn_hdr_top --rules chip --no-latches --check-all --empty-blackboxes \
 	    -I rtl/include -f $(HDR_RTL_LIST) tools/macro_ports.v $$params; \
 	done
+	@set -e; for b in $(LTM_BUILDS); do \
+	  params=""; for p in $$(make -s --no-print-directory print-params B=$$b); do params="$$params -G $$p"; done; \
+	  echo "elab: $$b"; \
+	  gatesyn lint --top stn_ltm_top --rules chip --no-latches --check-all --empty-blackboxes \
+	    -I rtl/include -f $(LTM_RTL_LIST) tools/macro_ports.v $$params; \
+	done
 
 # synth: the default build at the slow corner, 333 MHz
 synth:
@@ -53,6 +59,14 @@ synth-hdr:
 	  STN_LIBS="$(ASAP7_SLOW) $(ASAP7_MACROS)" \
 	  gatesyn tools/synth.tcl > $(BUILD)/syn-hdr/synth.log 2>&1 || (tail -40 $(BUILD)/syn-hdr/synth.log; exit 1)
 	@$(PYTHON) tools/syn_report.py $(BUILD)/syn-hdr
+
+# synth-ltm: the local tone mapper's default build at the slow corner, 333 MHz
+synth-ltm:
+	@mkdir -p $(BUILD)/syn-ltm
+	STN_ROOT=$(ROOT) STN_OUT=$(BUILD)/syn-ltm STN_TOP=stn_ltm_top STN_THREADS=$$(nproc) \
+	  STN_LIBS="$(ASAP7_SLOW) $(ASAP7_MACROS)" \
+	  gatesyn tools/synth.tcl > $(BUILD)/syn-ltm/synth.log 2>&1 || (tail -40 $(BUILD)/syn-ltm/synth.log; exit 1)
+	@$(PYTHON) tools/syn_report.py $(BUILD)/syn-ltm
 
 # LAYOUT
 # PNR_DESIGN picks the top level (stn_top or stn_dm_top) and PNR_LAYOUT a layout of it, with its
@@ -263,4 +277,4 @@ xstart-dm: gls-list
 	@grep -q "^X start: [1-9][0-9]* cycles checked" $(GLS_DIR)/xstart/dm_smoke/sim.log \
 	  || (echo "xstart-dm: the check of unknown outputs did not run"; exit 1)
 
-.PHONY: lec syn-build syn-units lec-units gls-list gls xstart gls-dm xstart-dm synth-dm synth-hdr
+.PHONY: lec syn-build syn-units lec-units gls-list gls xstart gls-dm xstart-dm synth-dm synth-hdr synth-ltm
