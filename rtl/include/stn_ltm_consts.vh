@@ -66,7 +66,7 @@ localparam LTM_DETAIL_N       = 17;                        // quarter-stop knots
 localparam LTM_DETAIL_WW      = 16;
 localparam LTM_DETAIL_FRAC_W  = 10;
 localparam LTM_DETAIL_OUT_W   = 16;                        // F(|L|), saturated
-localparam LTM_LUT_LAT        = 3;                         // stn_lut_interp, clocks
+localparam LTM_LUT_LAT        = 2;                         // stn_lut_interp, clocks
 
 // STATISTICS
 localparam LTM_HIST_BINS      = 32;                        // G3 >> 11

@@ -61,6 +61,8 @@ module stn_ltm_collapse0 #(
     localparam VP_W = LTM_GP_W + 3;  // signed vertical sum
     localparam SP_W = LTM_EXP_SUM_W;  // signed 2-D sum
     localparam SUM_W = LTM_GP_W + 1;  // expand(G'1) + f
+    localparam REMAP_W = LTM_DETAIL_WW + LTM_G_W + 3 - LTM_DETAIL_FRAC_W;  // F before the clamp, signed
+    localparam [LTM_DETAIL_OUT_W-1:0] F_MAX = {LTM_DETAIL_OUT_W{1'b1}};
     localparam [LTM_G_W:0] EXP_ROUND_G = LTM_EXP_ROUND;
     localparam [SP_W-1:0] EXP_ROUND_P = LTM_EXP_ROUND;
     localparam [G_LANE_W-1:0] G_LANE_LAST = {G_LANE_W{1'b1}};
@@ -521,7 +523,8 @@ module stn_ltm_collapse0 #(
             reg signed [LTM_L_W-1:0] lap_s1;
             reg [LTM_G_W-1:0] mag_s2;
             reg [4:2] neg_q;
-            wire [LTM_DETAIL_OUT_W-1:0] remap_s5;
+            wire [REMAP_W-1:0] remap_s4;
+            reg [LTM_DETAIL_OUT_W-1:0] remap_s5;
             reg signed [LTM_GP_W-1:0] gp0_s6;
             reg signed [LTM_D_W-1:0] diff_s7;
             (* keep *) reg signed [LTM_GAIN_W-1:0] min_s7;
@@ -546,7 +549,15 @@ module stn_ltm_collapse0 #(
                 base_q[1] <= e_gp_s8[quad];
                 lap_s1 <= $signed({1'b0, g0}) - $signed({1'b0, e_g_s8[quad]});
                 mag_s2 <= lap_s1[LTM_L_W-1] ? -lap_s1[LTM_G_W-1:0] : lap_s1[LTM_G_W-1:0];
-                neg_q <= {neg_q[3:2], lap_s1[LTM_L_W-1]};
+                // The extended last segment can leave 0 to 65535, so F is clamped here.
+                if (remap_s4[REMAP_W-1]) begin
+                    remap_s5 <= {LTM_DETAIL_OUT_W{1'b0}};
+                end else if (remap_s4[REMAP_W-2:LTM_DETAIL_OUT_W] != {(REMAP_W - 1 - LTM_DETAIL_OUT_W) {1'b0}}) begin
+                    remap_s5 <= F_MAX;
+                end else begin
+                    remap_s5 <= remap_s4[LTM_DETAIL_OUT_W-1:0];
+                end
+                neg_q  <= {neg_q[3:2], lap_s1[LTM_L_W-1]};
                 neg_s5 <= neg_q[4];
                 for (stage = 2; stage <= 6; stage = stage + 1) begin
                     g0_q[stage] <= g0_q[stage-1];
@@ -577,18 +588,19 @@ module stn_ltm_collapse0 #(
             end
 
             stn_lut_interp #(
-                .KNOTS  (LTM_DETAIL_N),
-                .ENTRY_W(LTM_DETAIL_WW),
-                .OUT_W  (LTM_DETAIL_OUT_W),
-                .INDEX_W(LTM_G_W),
-                .FRAC_W (LTM_DETAIL_FRAC_W),
-                .SIGNED (0),
-                .EXTEND (1)
+                .KNOTS      (LTM_DETAIL_N),
+                .ENTRY_W    (LTM_DETAIL_WW),
+                .OUT_W      (REMAP_W),
+                .ROUND_SHIFT(LTM_DETAIL_FRAC_W),
+                .INDEX_W    (LTM_G_W),
+                .FRAC_W     (LTM_DETAIL_FRAC_W),
+                .SIGNED     (0),
+                .EXTEND     (1)
             ) u_detail (
                 .clk     (clk),
                 .table_in(detail),
                 .index   (mag_s2),
-                .value   (remap_s5)
+                .value   (remap_s4)
             );
 
             assign coll_g[quad*LTM_GAIN_W+:LTM_GAIN_W] = g_s8;
