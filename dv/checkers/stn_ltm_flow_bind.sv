@@ -21,5 +21,20 @@ bind stn_ltm_top stn_ltm_flow_chk #(
     .g1_rd_row    (u_collapse0.g1_rd_row),
     .gp1_rd_req   (u_collapse0.gp1_rd_req),
     .gp1_rd_row   (u_collapse0.gp1_rd_row),
-    .g1_release   (u_collapse0.g1_release)
+    .g1_release   (u_collapse0.g1_release),
+    .coll_rows_fine   ({u_collapse2.coll_rows_fine, u_collapse1.coll_rows_fine}),
+    .coll_rows_crs    ({u_collapse2.coll_rows_crs, u_collapse1.coll_rows_crs}),
+    .coll_rows_gp     ({u_collapse2.coll_rows_gp, u_collapse1.coll_rows_gp}),
+    .coll_out_release ({u_collapse2.coll_out_release, u_collapse1.coll_out_release}),
+    .coll_fine_rd_req ({u_collapse2.coll_fine_rd_req, u_collapse1.coll_fine_rd_req}),
+    .coll_fine_rd_row ({u_collapse2.coll_fine_rd_row, u_collapse1.coll_fine_rd_row}),
+    .coll_crs_rd_req  ({u_collapse2.coll_crs_rd_req, u_collapse1.coll_crs_rd_req}),
+    .coll_crs_rd_row  ({u_collapse2.coll_crs_rd_row, u_collapse1.coll_crs_rd_row}),
+    .coll_gp_rd_req   ({u_collapse2.coll_gp_rd_req, u_collapse1.coll_gp_rd_req}),
+    .coll_gp_rd_row   ({u_collapse2.coll_gp_rd_row, u_collapse1.coll_gp_rd_row}),
+    .coll_fine_release({u_collapse2.coll_fine_release, u_collapse1.coll_fine_release}),
+    .coll_crs_release ({u_collapse2.coll_crs_release, u_collapse1.coll_crs_release}),
+    .coll_gp_release  ({u_collapse2.coll_gp_release, u_collapse1.coll_gp_release}),
+    .coll_valid       ({u_collapse2.coll_valid, u_collapse1.coll_valid}),
+    .coll_eol         ({u_collapse2.coll_eol, u_collapse1.coll_eol})
 );
