@@ -5,3 +5,5 @@ dv/checkers/stn_ltm_top_chk.sv
 dv/checkers/stn_ltm_bind.sv
 dv/checkers/stn_ltm_flow_chk.sv
 dv/checkers/stn_ltm_flow_bind.sv
+dv/checkers/stn_ltm_pyramid_chk.sv
+dv/checkers/stn_ltm_pyramid_bind.sv
