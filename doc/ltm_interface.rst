@@ -92,10 +92,12 @@ min(r + 61, H − 1) of the same frame has been accepted, and only when the
 pyramid rows that the output row needs are complete. The lead D = 61 rows is
 the worst case of the pyramid chain (design specification, Line delay). In
 unstalled flow (no blanking, downstream always ready) at widths that keep
-full rate, the first beat of output row r ≤ H − 62 is presented exactly 32
-clocks after the last beat of input row r + 61 was accepted, and the rows
-after H − 62 follow with no gap, because a frame's last rows need no further
-input.
+full rate, the first beat of output row r ≤ H − 62 is presented exactly
+32 + q clocks after the last beat of input row r + 61 was accepted, and the
+rows after H − 62 follow with no gap, because a frame's last rows need no
+further input. The frame start wait q is 4 clocks less the idle clocks the
+source leaves after the frame's start beat, and never below 0 (design
+specification, Line delay).
 
 Back-to-back frames with no blanking keep full rate, with ``s_axis_tready``
 high and P pixels per clock out, for every legal H and for W/P ≥ 98 at P = 4

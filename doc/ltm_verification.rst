@@ -108,8 +108,20 @@ interior contrast within 15%, mean ratio     two regions 10 stops apart, ±10% t
 within 10% of 2^5                            16 px, T of slope 1/2, identity F, 64 px margins
 overshoot at most half that of identity F    8-stop step, T of slope 1/2, F compressing above  ltm_halo_target
                                              one stop, mean column profile within 64 px
+output row r ≤ H − 62 exactly 32 + q clocks  three frames back to back, no blanking,           ltm_line_delay,
+after the last beat of input row r + 61,     downstream always ready, 392 x 64 at P = 4 and    ltm_line_delay_ppc2
+no output row before input row               64 x 64 at P = 2
+min(r + 61, H − 1)
 333 MHz at the slow corner                   synthesis, then the router at closure             synth-ltm, pnr
 ============================================ ================================================= ==========================
+
+The line delay measurement takes q per row from the stimulus, never from the
+delays it measures. It counts the idle clocks of the source (beat gaps and
+idle lines) from the frame's start beat to the last beat of input row r + 61
+and applies q = max(4 − g, 0) from the design specification (Line delay).
+It refuses a frame in which a register access or a reset holds the source,
+because the stimulus does not give that time. The source of ltm_line_delay leaves no gap, so every frame keeps
+q = 4 and every row must take 36 clocks.
 
 Coverage and mutants
 --------------------

@@ -13,6 +13,7 @@ CONTRAST_MARGIN = 64             # interior pixels keep this far from the region
 EDGE_MARGIN = 16                 # and from the frame edges
 HALO_REACH = 64                  # overshoot is looked for this far beside the step
 PLATEAU_SPAN = 64                # plateau columns, beyond the reach
+START_WAIT = 4                   # q of a start beat answered with a context free
 
 
 class LtmCaseData(targets.CaseData):
@@ -37,6 +38,35 @@ class LtmCaseData(targets.CaseData):
 
     def input(self, index):
         return self.model_array(index, "input")
+
+    def source_idle(self):
+        """Per frame in stimulus order, the idle source clocks between its start beat and each of
+        its beats, from the gaps of the B lines and the I lines. None once another line has held
+        the source for a time that the stimulus does not give."""
+        frames = []
+        idle = 0
+        with open(self.path("stim.txt")) as handle:
+            for number, line in enumerate(handle, 1):
+                fields = line.split()
+                if not fields:
+                    continue
+                if fields[0] == "B":
+                    if int(fields[2]):
+                        frames.append([])
+                        idle = 0
+                    if not frames:
+                        raise ValueError("stim.txt line %d: a beat before the first tuser" % number)
+                    frames[-1].append(idle)
+                    if idle is not None:
+                        idle += int(fields[4])
+                elif fields[0] == "I":
+                    if idle is not None:
+                        idle += int(fields[1])
+                else:
+                    idle = None
+        if len(frames) != len(self.meta) or any(meta["cfg"]["missing_sof"] for meta in self.meta):
+            raise ValueError("%d tuser beats for %d frames" % (len(frames), len(self.meta)))
+        return frames
 
     def row_times(self):
         """First and last accepted beat of every row, keyed by (frame, row), for S and M"""
@@ -180,16 +210,22 @@ def halo(case):
 
 
 def line_delay(case):
-    """Every output row r after input row min(r + D, H - 1), and in unstalled flow a fixed
-    delay from the last beat of input row r + D to the first beat of output row r"""
+    """Every output row r after input row min(r + D, H - 1), and in unstalled flow the pipeline
+    latency plus the frame start wait q from the last beat of input row r + D to the first beat of
+    output row r. q is START_WAIT less the source's idle clocks since the frame's start beat."""
     target = case.targets["line_delay"]
     ahead = target["rows"]
+    latency = target.get("latency", ls.LINE_LAT)
     rows = case.row_times()
+    idle = case.source_idle()
     after = []
+    misses = []
     delays = []
+    waits = []
     frames = case.frames()
     for index, meta in frames:
         height = meta["cfg"]["height"]
+        row_beats = meta["cfg"]["width"] // case.ppc
         for row in range(height):
             needed = (index, min(row + ahead, height - 1))
             for side, key in (("S", needed), ("S", (index, row)), ("M", (index, row))):
@@ -198,17 +234,23 @@ def line_delay(case):
             start = rows["M"][(index, row)][0]
             after.append(start - rows["S"][needed][1])
             if row + ahead <= height - 1:
+                gaps = idle[index][(row + ahead + 1) * row_beats - 1]
+                if gaps is None:
+                    raise ValueError("frame %d: the source is held inside the frame" % index)
+                wait = max(0, START_WAIT - gaps)
                 delays.append(start - rows["S"][needed][1])
+                waits.append(wait)
+                if delays[-1] != latency + wait:
+                    misses.append((index, row))
     if not delays:
         raise ValueError("no row to measure")
     row_clocks = frames[0][1]["cfg"]["width"] // case.ppc
-    lowest, highest = min(delays), max(delays)
-    passed = min(after) >= target.get("after_min", 1) and lowest == highest == target["delay"]
+    passed = min(after) >= target.get("after_min", 1) and not misses
     text = ("line_delay: output row r after input row min(r + %d, H - 1) by %d to %d clocks; last "
-            "beat of input row r + %d to output row r %d to %d clocks over %d rows, line delay %d "
-            "rows of %d clocks + %d (limits after %d, delay %d)" % (
-                ahead, min(after), max(after), ahead, lowest, highest, len(delays), ahead, row_clocks,
-                lowest, target.get("after_min", 1), target["delay"]))
+            "beat of input row r + %d to output row r %d to %d clocks over %d rows of %d clocks, "
+            "%d rows off (limits after %d, delay %d + q, q %d to %d)" % (
+                ahead, min(after), max(after), ahead, min(delays), max(delays), len(delays),
+                row_clocks, len(misses), target.get("after_min", 1), latency, min(waits), max(waits)))
     return text, passed
 
 
