@@ -11,12 +11,11 @@ Reference models
 
 The bit-exact model follows the Arithmetic section of the design
 specification. It computes a frame at once as arrays: Y with its saturation,
-G0 through the generated log2 table, the padded-quad substitution, the three
-reduce levels with mirrored edges, T on G3, the Laplacians and detail remaps,
-the collapse with its clamps, the gain through the exp2 table, the output
-pixels and every statistic. It imports the table values from
-``rtl/common/gen_ltm_tables.py``, which is a specification input, and checks
-them against its own evaluation of the formulas.
+G0 through the LOG2 table, the padded-quad substitution, the three reduce
+levels with mirrored edges, T on G3, the Laplacians and detail remaps, the
+collapse with its clamps, the gain through the EXP2 table, the output pixels
+and every statistic. The bit-exact model computes the LOG2 and EXP2 tables
+from their formulas in the design specification (section Arithmetic).
 
 The ports-level part lives in the scenario builder, which presents beats,
 register writes, drains and resets in order and decides each frame's snapshot,
