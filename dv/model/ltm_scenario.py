@@ -9,7 +9,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_case  # noqa: E402
-import stn_model as m  # noqa: E402
+import stn_ltm_model  # noqa: E402
 from gen_case import hex_width, merge_expect, write_stimulus  # noqa: E402
 from hdr_scenario import read_consts  # noqa: E402
 from scenario import TIMED_EVENTS, Scenario, Scenes  # noqa: E402
@@ -139,12 +139,6 @@ def m_strobe(strobe):
     return sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
 
 
-def geometry_legal(cfg, build):
-    width, height = cfg["width"], cfg["height"]
-    return (C["LTM_MIN_WIDTH"] <= width <= build["MAX_WIDTH"] and width % 4 == 0
-            and C["LTM_MIN_HEIGHT"] <= height <= build["MAX_HEIGHT"] and height % 2 == 0)
-
-
 def cfg_to_writes(cfg):
     """Register writes that program a context"""
     writes = [(REG["GEOMETRY"], cfg["height"] << 16 | cfg["width"]),
@@ -197,8 +191,6 @@ def identity_output(image):
 # BIT-EXACT AND FLOATING-POINT MODELS
 def run_bit_exact(image, cfg, pad_start, flags, build):
     """One frame through the bit-exact model: output pixels and the frame's statistics"""
-    import stn_ltm_model  # noqa: PLC0415
-
     params = {"PIXELS_PER_CLOCK": build["PIXELS_PER_CLOCK"], "pad_start": [int(v) for v in pad_start],
               "flags": [bool(v) for v in flags]}
     outputs, stats = stn_ltm_model.run([image], [model_cfg(cfg)], params)
@@ -218,35 +210,20 @@ def model_cfg(cfg):
 
 
 # PORTS-LEVEL MODEL
-class LtmPortModel(m.TnrModel):
-    """Ports-level model of stn_ltm_top. The ingress rules (frame starts, short and long lines,
-    missing and early starts, dropped frames) are the stn_top model's, with each row keeping the
-    column where its padding starts."""
+class LtmPortModel(stn_ltm_model.LtmModel):
+    """The bit-exact model's ports-level model, with its ingress, and a register file that keeps
+    every frame's statistics for the reads at its close"""
 
     PIXEL_BITS = OUT_BITS
 
     def __init__(self, build=None):
-        self.build = dict(DEFAULT_BUILD)
-        self.build.update(build or {})
-        self.ppc = self.build["PIXELS_PER_CLOCK"]
+        super().__init__(build)
         self.regs = LtmRegisters()
-        self.expect = []                 # (data, tuser, tlast) or "X" or "D"
-        self.frames = []                 # every legal frame, complete or cut by a reset
         self.closed = []                 # complete frames in the order their contexts close
-        self.quiet = True
-        self.reset_state()
 
     def reset_state(self):
-        self.regs.reset()
-        self.mode = "idle"               # idle, frame, drop, discard
-        self.frame = None
-        self.frame_number = 0
-        self.since_drain = []
+        super().reset_state()
         self.closes_since_reset = 0
-
-    # EVENTS
-    def write(self, addr, data, strobe=0xF):
-        self.regs.write(addr, data, strobe)
 
     def read(self, addr):
         addr &= 0xFFC
@@ -254,90 +231,12 @@ class LtmPortModel(m.TnrModel):
             raise ModelError("read of 0x%03X depends on timing: drain first" % addr)
         return self.regs.read(addr)
 
-    def reset(self):
-        if self.frame is not None:
-            self.finish_partial(self.frame)
-        self.expect.append("X")
-        self.reset_state()
-        self.quiet = True
-
-    def end(self):
-        if self.mode != "idle":
-            raise ModelError("end while the ingress is inside a frame (%s)" % self.mode)
-
-    # INGRESS
-    def start_frame(self, missing):
-        cfg = self.regs.snapshot()
-        if not geometry_legal(cfg, self.build):
-            self.mode = "drop"
-            self.regs.error(ERR["CONFIG"])
-            return False
-        cfg["missing_sof"] = int(missing)
-        frame = m.Frame(self.frame_number, cfg)
-        frame.pad_start = np.full(frame.height, frame.width, dtype=np.int64)
-        if missing:
-            frame.errors |= 1 << ERR["MISSING_SOF"]
-            self.regs.error(ERR["MISSING_SOF"])
-        self.frame = frame
-        self.frame_number += 1
-        self.mode = "frame"
-        return True
-
-    def take_pixels(self, pixels, tlast):
-        frame = self.frame
-        count = len(pixels)
-        frame.image[frame.row, frame.col:frame.col + count] = pixels
-        frame.col += count
-        if tlast and frame.col < frame.width:
-            frame.pad_start[frame.row] = frame.col
-            frame.flags[frame.row] = True
-            self.line_error(ERR["SHORT_LINE"])
-            self.next_row()
-        elif frame.col == frame.width:
-            if not tlast:
-                frame.flags[frame.row] = True
-                self.line_error(ERR["LONG_LINE"])
-                self.next_row()
-                self.mode = "discard"
-            else:
-                self.next_row()
-
-    def line_error(self, bit):
-        self.frame.errors |= 1 << bit
-        self.regs.error(bit)
-
-    def early_sof(self):
-        frame = self.frame
-        frame.pad_start[frame.row] = frame.col
-        frame.pad_start[frame.row + 1:] = 0
-        frame.flags[frame.row:] = True
-        frame.image[frame.row, frame.col:] = 0
-        frame.image[frame.row + 1:] = 0
-        self.line_error(ERR["EARLY_SOF"])
-        self.finish_frame(frame)
-        self.frame = None
-        self.mode = "idle"
-
     # FRAME COMPLETION
     def compute(self, frame):
         image = frame.image.copy()
         for y in range(frame.height):
             image[y, frame.pad_start[y]:] = 0
         frame.result = run_bit_exact(image, frame.cfg, frame.pad_start, frame.flags, self.build)
-
-    def finish_frame(self, frame):
-        frame.complete = True
-        self.compute(frame)
-        self.emit(frame, frame.height)
-        self.latch(frame)
-        self.since_drain.append(frame)
-
-    def finish_partial(self, frame):
-        """Frame cut by a reset: only rows whose input row r + D is in can have left"""
-        self.compute(frame)
-        self.emit(frame, max(0, frame.row - LINE_ROWS))
-        frame.partial = True
-        self.frames.append(frame)
 
     def pixel_word(self, frame, y, x):
         return int(frame.result["out"][y, x]) & 0xFFF
