@@ -427,11 +427,14 @@ task automatic timed_event(int kind, int occurrence, longint edge_at);
 endtask
 
 // The setup phase goes out after the falling edge named `start`, so the access completes at
-// rising edge start + 2.
+// rising edge start + 2. The bus is checked SETTLE after that edge, because an access ending
+// at rising edge `start` frees it at the same falling edge and the simulator may resume either
+// task first.
 task automatic timed_run(timed_t access, longint start);
   logic [31:0] seen;
   if (clk) @(negedge clk);
   while (cycle < start) @(negedge clk);
+  #(SETTLE);
   if (cycle > start || apb_busy) begin
     fail($sformatf("stim.txt line %0d: timed access to %03h cannot complete at edge %0d (%s)",
                    access.line, access.addr, start + 2, apb_busy ? "bus busy" : "event seen too late"));
