@@ -97,16 +97,16 @@ Targets
 ============================================ ================================================= ==========================
 Target                                       Conditions                                        Case
 ============================================ ================================================= ==========================
-tready never drops after reset, 4 px/clk out three 3840 x 128 frames back to back, no blanking, ltm_throughput_target
-                                             downstream always ready
+tready never drops after reset, 4 px/clk     three 3840 x 128 frames back to back, no          ltm_throughput_target
+out                                          blanking, downstream always ready
 every pixel min(round(in/16), 4095) with     T(x) = x − 4, identity F, open limits, textured   ltm_identity_target
 (p + 8) >> 4                                 HDR scene and the full 16-bit ramp
 MAE ≤ 0.5 DN, max ≤ 2 DN at 12 bits          floating-point model, compressive T, non-identity ltm_accuracy_target
                                              F
 interior contrast within 15%, mean ratio     two regions 10 stops apart, ±10% texture at 4 to  ltm_contrast_target
 within 10% of 2^5                            16 px, T of slope 1/2, identity F, 64 px margins
-overshoot at most half that of identity F    8-stop step, T of slope 1/2, F compressing above  ltm_halo_target
-                                             one stop, mean column profile within 64 px
+halo at most half that of identity F         8-stop step, T of slope 1/2, F of slope 1/4       ltm_halo_target
+                                             above one stop on every level
 output row r ≤ H − 62 exactly 32 + q clocks  three frames back to back, no blanking,           ltm_line_delay,
 after the last beat of input row r + 61,     downstream always ready, 392 x 64 at P = 4 and    ltm_line_delay_ppc2
 no output row before input row               64 x 64 at P = 2
@@ -114,13 +114,22 @@ min(r + 61, H − 1)
 333 MHz at the slow corner                   synthesis, then the router at closure             synth-ltm, pnr
 ============================================ ================================================= ==========================
 
+The halo figure is the peak deviation, in DN at 12 bits, of the mean column
+profile from its plateau within 64 px of the edge, over both sides of the
+step as one figure. The profile averages each column over every row but the
+first and last 16, and the plateau of a side is the mean of the profile over
+the 64 columns beyond those 64. The step rises from 200 to 51,200 DN at
+column 256 of a 512 x 128 frame. Both frames use T(x) = x/2 + 2 stops. The
+compressing remap is F(x) = x up to one stop and a slope of 1/4 beyond, on
+all three levels, and the reference frame uses the identity F on all three.
+
 The line delay measurement takes q per row from the stimulus, never from the
 delays it measures. It counts the idle clocks of the source (beat gaps and
 idle lines) from the frame's start beat to the last beat of input row r + 61
 and applies q = max(4 − g, 0) from the design specification (Line delay).
 It refuses a frame in which a register access or a reset holds the source,
-because the stimulus does not give that time. The source of ltm_line_delay leaves no gap, so every frame keeps
-q = 4 and every row must take 36 clocks.
+because the stimulus does not give that time. The source of ltm_line_delay
+leaves no gap, so every frame keeps q = 4 and every row must take 36 clocks.
 
 Coverage and mutants
 --------------------

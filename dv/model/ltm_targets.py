@@ -178,8 +178,8 @@ def local_contrast(case):
 
 
 def overshoot(image, edge):
-    """Largest deviation of the mean column profile from its plateau beside the step, as a share
-    of the plateau, on the dark and the bright side"""
+    """Peak deviation in DN of the mean column profile from its plateau within HALO_REACH columns
+    of the step, on the dark and the bright side"""
     profile = image[EDGE_MARGIN:-EDGE_MARGIN].astype(np.float64).mean(axis=0)
     result = []
     for side in (-1, 1):
@@ -189,23 +189,23 @@ def overshoot(image, edge):
         else:
             near = profile[edge:edge + HALO_REACH]
             far = profile[edge + HALO_REACH:edge + HALO_REACH + PLATEAU_SPAN]
-        plateau = float(np.mean(far))
-        result.append(float(np.max(np.abs(near - plateau))) / plateau)
+        result.append(float(np.max(np.abs(near - np.mean(far)))))
     return result
 
 
 def halo(case):
-    """Overshoot beside a step with detail-compressing remaps against identity remaps"""
+    """Overshoot beside a step, the larger of its two sides, with detail-compressing remaps against
+    identity remaps"""
     target = case.targets["halo"]
     outputs = case.output_frames()
     edge = target["edge"]
     shots = {name: overshoot(outputs[target[name]], edge) for name in ("compressed", "identity")}
     worst = {name: max(values) for name, values in shots.items()}
     share = worst["compressed"] / worst["identity"] if worst["identity"] > 0 else float("inf")
-    text = ("halo: overshoot %.2f%% dark side, %.2f%% bright side with compressing remaps, %.2f%% "
-            "and %.2f%% with identity remaps, ratio %.3f (limit %.2f)" % (
-                100 * shots["compressed"][0], 100 * shots["compressed"][1],
-                100 * shots["identity"][0], 100 * shots["identity"][1], share, target["ratio"]))
+    text = ("halo: overshoot %.1f DN (%.1f dark side, %.1f bright side) with compressing remaps, "
+            "%.1f DN (%.1f and %.1f) with identity remaps, ratio %.3f (limit %.2f)" % (
+                worst["compressed"], shots["compressed"][0], shots["compressed"][1],
+                worst["identity"], shots["identity"][0], shots["identity"][1], share, target["ratio"]))
     return text, share <= target["ratio"] and worst["identity"] > 0
 
 
