@@ -174,6 +174,9 @@ module stn_ltm_gain #(
 
     // QUAD GAIN
     // M = EXP2[i] + ((EXP2[i+1] - EXP2[i]) v + 32) >> 6 and s = 15 - n, one copy per pixel.
+    // The two pixels of a quad hold equal copies of M, so keep stops synthesis from joining
+    // them into one flop per bit that drives both products.
+    (* keep *)
     reg [    LTM_M_W-1:0] m_s5    [0:LTM_PPC-1];
     reg [LTM_SHIFT_W-1:0] shift_s5[0:LTM_PPC-1];
 
