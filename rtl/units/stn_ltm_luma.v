@@ -261,9 +261,12 @@ module stn_ltm_luma #(
     generate
         for (quad = 0; quad < QUADS; quad = quad + 1) begin : g_quad
             // INPUT STAGE
-            // Each quad keeps its own copy of the beat's context and row bits.
+            // Each quad keeps its own copy of the beat's context and row bits. The copies are
+            // equal, so keep stops synthesis from joining the context flops into one that
+            // selects the weights of every quad's products.
             reg [LTM_IN_PIX_W-1:0] top_left_s1;
             reg [LTM_IN_PIX_W-1:0] top_right_s1;
+            (* keep *)
             reg ctx_s1;
 
             always @(posedge clk) begin
