@@ -51,6 +51,15 @@ UNIT_TESTS = {
     "stn_hdr_merge": "unit/hdr_dsp",
     "stn_hdr_regs": "hdr_illegal_geometry",
     "stn_stream_out": "unit/dm_chroma",
+    "stn_ltm_luma": "unit/ltm_pyramid",
+    "stn_ltm_reduce": "unit/ltm_pyramid",
+    "stn_ltm_store": "ltm_two_contexts_wait",
+    "stn_ltm_ring": "ltm_short_line_top",
+    "stn_ltm_collapse": "unit/ltm_collapse",
+    "stn_ltm_collapse0": "unit/ltm_collapse",
+    "stn_ltm_gain": "unit/ltm_collapse",
+    "stn_ltm_regs": "ltm_register_write_mid_frame",
+    "stn_ltm_regs_stats": "ltm_histogram_frames",
 }
 
 # Common cells drawn under the unit or cell whose test exercises them
