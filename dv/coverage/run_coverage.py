@@ -22,10 +22,12 @@ DECISIONS = ("if", "else", "elsif", "case")
 # lines that only one block reaches (the ingress's pairing controls) count.
 BLOCKS = (("stn_top", "rtl/stn_top.f", None),
           ("demosaic", "rtl/stn_dm_top.f", "dv/checkers/stn_dm_"),
-          ("hdr", "rtl/stn_hdr_top.f", "dv/checkers/stn_hdr_"))
+          ("hdr", "rtl/stn_hdr_top.f", "dv/checkers/stn_hdr_"),
+          ("ltm", "rtl/stn_ltm_top.f", "dv/checkers/stn_ltm_"))
 COMMON = "common"
 FALLBACK = ((re.compile(r"rtl/(stn_dm_top\.v|units/stn_dm_\w+\.v)$"), "demosaic"),
-            (re.compile(r"rtl/(stn_hdr_top\.v|units/stn_hdr_\w+\.v)$"), "hdr"))
+            (re.compile(r"rtl/(stn_hdr_top\.v|units/stn_hdr_\w+\.v)$"), "hdr"),
+            (re.compile(r"rtl/(stn_ltm_top\.v|units/stn_ltm_\w+\.v|common/stn_ltm_\w+\.v)$"), "ltm"))
 
 
 def read_file_list(path):
