@@ -7,3 +7,5 @@ dv/checkers/stn_ltm_flow_chk.sv
 dv/checkers/stn_ltm_flow_bind.sv
 dv/checkers/stn_ltm_pyramid_chk.sv
 dv/checkers/stn_ltm_pyramid_bind.sv
+dv/checkers/stn_ltm_cov_chk.sv
+dv/checkers/stn_ltm_cov_bind.sv
