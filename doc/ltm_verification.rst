@@ -134,11 +134,43 @@ leaves no gap, so every frame keeps q = 4 and every row must take 36 clocks.
 Coverage and mutants
 --------------------
 
-Cover points: every error event, both contexts closing in turn, a frame start
-waiting on both contexts, each level's odd and even sizes, padded quads in
-quad row 0 and below, gain limited low and high, clamped pixels, each T and
-F segment including the extension beyond 4 stops, the Y saturation, and the
-output cell full. Line and branch coverage aim at 90%.
+``make coverage`` measures the tone mapper's own RTL (the top, its units and
+its LOG2 and EXP2 tables) over every ltm_* case and the pyramid and collapse
+unit tests, and the shared cells over every test that builds them. We hold
+the tone mapper's files to 95% of their lines and branches, while the run
+itself fails any group below 90%.
+
+The default arms of the LOG2 and EXP2 tables are excluded, because the
+address is a 6-bit segment or that segment plus one and never passes 64.
+ltm_tone_floor sets every T knot to the floor and then the ceiling of G', so
+that the low clamp of G' is reached in each collapse level, which no other
+case reaches.
+
+The cover points are cover properties of stn_ltm_cov_chk, which sees only the
+top's wiring between units. Every one must be hit in the run.
+
+================================ ==================================================================
+Cover point                      Condition
+================================ ==================================================================
+level sizes                      at the first row of each level, its width even (levels 0 to 3)
+                                 and odd (levels 1 to 3), its height even and odd (levels 0 to 3)
+reduce rows at the edges         first row of G1, G2 and G3, and last row with an odd and with an
+                                 even level above
+expand rows at the edges         first row of G'0, G'1 and G'2, and last row with an odd and with
+                                 an even level height
+padded quads                     a padded beat in quad row 0, a middle quad row and the last one
+contexts                         a frame start requested while both contexts are open, and frame
+                                 completion in context 0 and in context 1
+gain limits                      a quad limited at GAIN_MIN, at GAIN_MAX, and at GAIN_MAX with
+                                 GAIN_MIN above it
+clamped pixels                   a beat with a pixel clamped at 4095
+backpressure                     output stalled while collapse 0, 1 or 2 sends
+raw ring full                    the ingress holds a beat the ring refuses
+store full                       each of the G1, G2, G3, G'2 and G'1 stores holding all its rows
+================================ ==================================================================
+
+A legal width is a multiple of 4, so level 0 is never odd across and has no
+cover point for it.
 
 The mutant share of the tone mapper is drawn across its units, half in
 control logic (ring schedule start, store allocation and release, collapse
