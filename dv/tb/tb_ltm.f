@@ -1,0 +1,11 @@
++incdir+rtl/include
++incdir+dv/tb
+dv/tb/tb_ltm_top.sv
+dv/checkers/stn_ltm_top_chk.sv
+dv/checkers/stn_ltm_bind.sv
+dv/checkers/stn_ltm_flow_chk.sv
+dv/checkers/stn_ltm_flow_bind.sv
+dv/checkers/stn_ltm_pyramid_chk.sv
+dv/checkers/stn_ltm_pyramid_bind.sv
+dv/checkers/stn_ltm_cov_chk.sv
+dv/checkers/stn_ltm_cov_bind.sv
