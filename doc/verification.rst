@@ -582,7 +582,7 @@ tlast beat of a short row for ERROR.
 Unit testbenches
 ----------------
 
-Four units and the interpolation cell are also tested alone, the units with stand-ins for its neighbours that
+Four units, the shared ingress and the interpolation cell are also tested alone, the units with stand-ins for its neighbours that
 follow the row-flow rules of the design specification. A testbench drives its
 inputs on the falling clock edge and samples on the rising edge, and every
 driver thread has its own random stream seeded by ``+seed``, so a run repeats
@@ -602,6 +602,9 @@ stn_refrd random frames up to 4096 wide, AXI errors    own computation in the be
 lut       random tables and tables of alternating      own computation in the bench     default, 8-bit knots, 33
 interp    extremes, random indices, knot starts and                                     signed knots, EXTEND 1
           the ends of the index range
+ingress   frame ends around a frame's last beat, then  own computation in the bench     P 4, P 2, each at PIXEL_W
+          160 random frames with malformed rows and                                     12 and 16
+          frame ends at random clocks
 ========= ============================================ ================================ ===========================
 
 The builds and the vector generation are in ``dv/unit/<unit>/unit.json``, and
@@ -692,9 +695,68 @@ every reconfiguration).
   reconfigurations the band holds the fill once the earlier frames have
   closed, and ``rd_busy`` must still fall.
 
+stn_ingress
+~~~~~~~~~~~
+
+The bench drives the ingress ports alone and plays the register file: it
+answers each frame-start request one to four clocks after it rises, with a
+grant, a drop or a skip, and it drives ``regs_frame_end``. ``band_ready`` is
+random, but high whenever the output holds a beat of an open row, and
+``stn_ingress_chk`` is bound as in the block benches. The reference follows
+the ingress rules of the interface specification (Pixel streams, Malformed
+input) and of the HDR merge design specification (Ingress pairing controls).
+It works from the port events only: input transfers, answers, frame ends and
+the clock in which each beat enters the output register, which is the clock
+before the beat is first presented, because the output is registered.
+
+- Directed cases come first. The input beat that gives the frame's last
+  output beat is held back until the ingress has drained, so it leaves a
+  fixed number of clocks after its transfer. A first frame measures that
+  delay, and then ``regs_frame_end`` is placed two and one clocks before the
+  last beat leaves, in its clock, and one and two clocks after. This is done
+  for a full last row and for a short one, whose last beat is padding.
+- 160 random frames follow in batches of ten, each batch with new geometries
+  of both contexts (16 to 64 pixels by 8 to 12 rows), input gaps and 0 or
+  30 % refusals at row starts. Frames have short rows, long rows (some
+  without ``tlast``, ended by the next frame's ``tuser``), no ``tuser``, or
+  are cut short by the next frame. Up to 10 % of ``tuser`` requests are
+  dropped and as many skipped.
+- In 45 % of the whole frames a frame end is armed after the frame's answer
+  and sent after a random delay of up to 1.5 frame times, so it cuts the
+  frame or pads a whole frame after it.
+- Checked on every output beat: data, context, sof, eol, eof, the row flag
+  on eol and ``ing_pad``. Checked at the end: the sequence of contexts of
+  each ``ing_err`` bit, the number of ``ing_cfg_err`` pulses, the
+  ``ing_sof_missing`` of every answered request, that every input beat and
+  answer was used, and that both directed frame ends in the last beat's clock
+  met it.
+
+The measured delay from the held beat's transfer to the clock in which the
+last beat is loaded is one clock for a full row, and five (P = 4) or nine
+(P = 2) clocks for the short row, whose tlast beat is followed by four or
+eight padded beats. The bench counts a frame end whose clock equals the
+reference's clock of the frame's last beat, and it fails when either
+directed case in that clock misses it. Both meet it in all four builds, and
+the RTL leaves the frame complete, starts the input-side discard and sends
+no frame of zeros. The coverage run of ``unit/ingress`` alone reaches that
+branch, with 236 of 242 lines and 97 of 100 branches of ``stn_ingress.v``.
+
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+- A beat leaves the ingress in the clock in which it is loaded into the
+  output register. A frame end acts after that clock's beat: the beat is
+  kept as it would be without the frame end, and the frame end pads what
+  follows. A frame end one clock before the last beat leaves therefore turns
+  that beat into padding, and one clock after it opens a frame of zeros.
+- The bench places a random frame end only while no request is pending or
+  being answered and every grant has opened its frame, so it never meets a
+  grant or a pending request, whose handling the specification leaves to the
+  pairing logic.
+- Drops and skips are answered only to requests with ``tuser``, because the
+  specification does not say whether a dropped or skipped frame without
+  ``tuser`` raises MISSING_SOF.
+- ``ing_err`` pulses are compared in order per bit, not by clock.
 - Window pixel (a, b) sits at bits [12(a(P + 8) + b) +: 12], row-major. The
   model's unit vectors use the same layout.
 - The row bit of ``band_vec_raddr`` is the block row count modulo 2, counted
@@ -781,6 +843,9 @@ beat of a row (a legal row has four beats or more), and every consumer keeps
 rings' ready is high while a row is open). ``stn_ingress_chk`` asserts both
 the consumer's rule (a_ready_in_row) and that a granted frame start finds the
 output free (a_granted_start_free), in the benches of all three blocks.
+A pairing frame end in the clock of a frame's last beat, which no HDR case
+can time, is reached by the ingress testbench (see stn_ingress under Unit
+testbenches).
 
 The stn_top points never reached are the REF_BASE0_HI and REF_BASE1_HI
 registers at ``ADDR_WIDTH`` 32. Accesses of both in a top-level

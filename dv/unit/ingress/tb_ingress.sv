@@ -425,7 +425,14 @@ module tb_ingress #(
         for (int r = 0; r < rows; r++) begin
             beats = wb;
             if (shape == 1 && pick(0, 0, 2) == 0) beats = pick(0, 1, wb - 1);
-            if (shape == 2 && pick(0, 0, 2) == 0) beats = wb + pick(0, 1, 3);
+            if (shape == 2 && pick(0, 0, 2) == 0) begin
+                beats = wb + pick(0, 1, 3);
+                // a long row without tlast, ended by the next frame's tuser
+                if (pick(0, 0, 3) == 0) begin
+                    add_row(r == 0, beats, 1'b0);
+                    break;
+                end
+            end
             add_row(shape != 3 && r == 0, beats, 1'b1);
         end
         if (shape == 4 && pick(0, 0, 1) == 0) add_row(rows == 0, pick(0, 1, wb - 1), 1'b0);

@@ -292,11 +292,12 @@ follow in a later release, as do its formal proofs.
 
 ### Tests of the three blocks
 
-`make test` runs the three model self-tests (203, 97 and 135 checks), then 178 tests: 42
+`make test` runs the three model self-tests (203, 97 and 135 checks), then 182 tests: 42
 top-level scenarios and build variants of `stn_top` and 15 runs of its unit testbenches, 32
 top-level scenarios, targets and build variants of the demosaic and 19 runs of its unit
 testbenches, 64 top-level scenarios, targets and build variants of the HDR merge and 2 runs of
-its unit testbench, and 4 runs of the interpolation cell's testbench. `make coverage` measures,
+its unit testbench, 4 runs of the interpolation cell's testbench and 4 of the shared ingress's
+testbench. `make coverage` measures,
 over the same tests, each block's own RTL and the common cells that two or more blocks build:
 `stn_top` 99.7% of lines (1,502 of 1,506) and 99.4% of branches (619 of 623), the demosaic 100%
 (453 lines, 193 branches), the HDR merge 100% (569 lines, 220 branches) and the common cells
@@ -348,9 +349,6 @@ proof yet, so it is not part of the release.
 - The vectors of a block row that contains a flagged input row are searched on its zero-padded data.
   Rows inside the flag footprint are spatial-only; other rows of that block row blend with those
   vectors, limited by the motion table's fallback.
-- One branch of the shared ingress is never reached by a test: a pairing frame end in the same
-  clock as the open frame's last beat. The HDR case builder cannot time a stream held by its full
-  ring to the clock, so it cannot place it.
 - Demosaic: the chroma ring's 168-bit beat fits only once into a 256-bit word, so its 44 macros
   use 66% of their bits (design specification, Row RAM packing).
 - Demosaic: the ring's data path (word packing, held words, window select and mirroring) is
