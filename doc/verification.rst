@@ -738,8 +738,10 @@ eight padded beats. The bench counts a frame end whose clock equals the
 reference's clock of the frame's last beat, and it fails when either
 directed case in that clock misses it. Both meet it in all four builds, and
 the RTL leaves the frame complete, starts the input-side discard and sends
-no frame of zeros. The coverage run of ``unit/ingress`` alone reaches that
-branch, with 236 of 242 lines and 97 of 100 branches of ``stn_ingress.v``.
+no frame of zeros. The coverage run of ``unit/ingress`` alone
+(``python3 dv/coverage/run_coverage.py unit/ingress``) reaches every line
+(242) and branch (100) of ``stn_ingress.v``. It reports the other groups as
+not built, which is expected for a run of one test.
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
