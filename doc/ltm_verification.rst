@@ -172,9 +172,65 @@ store full                       each of the G1, G2, G3, G'2 and G'1 stores hold
 A legal width is a multiple of 4, so level 0 is never odd across and has no
 cover point for it.
 
-The mutant share of the tone mapper is drawn across its units, half in
-control logic (ring schedule start, store allocation and release, collapse
-start, context close, statistics set select, W1C) and half in data (luma,
-log2, reduce and expand rounding, remap sign, gain shift and clamp). Each
-mutant is run against the case named in the table, and a survivor gets a new
-case.
+The mutant table has 16 tone mapper rows, M91 to M106. They were drawn once
+with the seed name tone-mapper over rtl/units/stn_ltm_*.v, eight in control
+logic and eight in data. The draw numbered them M77 to M92, and they were
+renumbered because the HDR rows drawn at the same time take the ids after
+M76. For the draw, each unit names the test that should catch its faults.
+
+===================================================== ============================
+Units                                                 Test
+===================================================== ============================
+stn_ltm_luma, stn_ltm_reduce                          unit/ltm_pyramid
+stn_ltm_collapse, stn_ltm_collapse0, stn_ltm_gain     unit/ltm_collapse
+stn_ltm_store                                         ltm_two_contexts_wait
+stn_ltm_ring                                          ltm_short_line_top
+stn_ltm_regs                                          ltm_register_write_mid_frame
+stn_ltm_regs_stats                                    ltm_histogram_frames
+===================================================== ============================
+
+The draw fell on the collapse units, the gain, the luma and the reduce, so
+no row tests the level stores, the raw ring or the register file yet.
+
+We ran the 16 rows with ``dv/mutants/run_mutants.py`` on the committed tree.
+
+=================================== ================= ==================
+Rows                                Test              Result
+=================================== ================= ==================
+M91 to M93, M95, M97, M99 to M103   unit/ltm_collapse killed
+M104                                ltm_smoke         killed
+M105, M106                          unit/ltm_pyramid  killed
+M94, M96                            unit/ltm_collapse proved equivalent
+M98                                 unit/ltm_collapse open
+=================================== ================= ==================
+
+M92 miscounts the output rows the collapse holds, so it stops after 32 rows
+and the unit testbench's cycle watchdog ends the run. M104 leaves the luma's
+first-row flag set past row 1, which unit/ltm_pyramid reports as a frame
+start on every G0 row. That
+testbench then waits without a cycle limit for a frame to leave the last
+level before it reuses the frame's context, so its run ends only at the
+runner's wall-clock limit, which is no kill. The row names ltm_smoke instead,
+where the tone mapper stops taking input and the testbench's watchdog ends
+the run after 200,000 cycles without progress.
+
+The three survivors cannot change an output, so each needs an equivalence
+proof (``dv/mutants/equiv/Mxx.sh``) instead of a test. The synthesis-based
+check gave no answer on any of them within its 1,800 s budget (it stopped
+after 1,658 s, 1,734 s and 1,688 s, and noted that registers without a reset
+stop it), so Yosys's equivalence passes prove M94 and M96.
+
+- M94 widens the constant that restarts col_next at a row start, and the
+  assignment cuts it back to the same value. Proved in every state on
+  stn_ltm_collapse (142 s).
+- M96 clamps a G'k sum of exactly GP_MAX, which writes the value the sum
+  already has. Proved in every state on stn_ltm_collapse (229 s).
+- M98 sets row_even of stn_ltm_collapse0 in reset. It is read only with a
+  ring beat that does not start a row, and the ring's first beat after reset
+  starts a row and loads it. The row has no finished proof yet, so it is
+  open.
+
+No tone mapper row is waived. The tone mapper units except stn_ltm_collapse0
+are listed in ``dv/mutants/enabled_units.txt``, so ``make mutants`` runs
+their rows in CI. stn_ltm_collapse0 joins them when M98 is proved. The 16
+rows took 122 s, four at a time on 8 cores shared with other jobs.
