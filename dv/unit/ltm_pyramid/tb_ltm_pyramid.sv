@@ -294,4 +294,16 @@ module tb_ltm_pyramid #(
         $finish;
     end
 
+    // WATCHDOG
+    // A fault that stops a frame would hold the context wait above forever, so the whole run
+    // has a cycle limit as well.
+    initial begin
+        int limit;
+        limit = 2000000;
+        void'($value$plusargs("watchdog=%d", limit));
+        repeat (limit) @(posedge clk);
+        $display("ERROR: watchdog: %0d cycles without the end of the run", limit);
+        $fatal(1, "watchdog");
+    end
+
 endmodule
