@@ -1,12 +1,17 @@
 # Stancha-TNR
 
-This repository holds three blocks for a camera pipeline: Stancha-TNR
+This repository holds four blocks for a camera pipeline: Stancha-TNR
 (`stn_top`), a motion-compensated temporal and spatial noise-reduction engine
-for RAW12 Bayer video, and two companion blocks, a demosaic with chroma
-denoise (`stn_dm_top`), which turns the RAW12 stream into RGB, and a
-dual-gain HDR merge (`stn_hdr_top`), which merges a high-gain and a low-gain
-RAW12 capture into one linear RAW16 stream. Each is usable alone, and all
-three share the common cells and the ingress.
+for RAW12 Bayer video, and three companion blocks, a demosaic with chroma
+denoise (`stn_dm_top`), which turns the RAW12 stream into RGB, a dual-gain
+HDR merge (`stn_hdr_top`), which merges a high-gain and a low-gain RAW12
+capture into one linear RAW16 stream, and a local tone mapper
+(`stn_ltm_top`), which compresses that RAW16 stream into RAW12 with a
+Laplacian pyramid. They chain as HDR merge, tone mapper, noise reduction and
+demosaic. Each is usable alone, and all four share the common cells in
+`rtl/common/`: the ingress, the row ring store and schedule, the output cell
+with its credit FIFO, the APB access, the table registers, the table
+interpolation and the RAM wrapper.
 
 ## Noise reduction (stn_top)
 
@@ -128,15 +133,62 @@ object is never drawn from two captures.
   rows of each stream.
 - Build parameters PIXELS_PER_CLOCK (4, or 2) and MAX_WIDTH (256 to 8192).
 
+## Local tone mapper (stn_ltm_top)
+
+The tone mapper takes the linear RAW16 Bayer stream of the HDR merge at four
+pixels per clock and 333 MHz and sends RAW12 Bayer with the framing of
+`stn_top`'s input. It builds a Laplacian pyramid of log luma at quad
+resolution as the rows stream in, compresses the base with a tone curve,
+remaps the three detail levels, collapses the pyramid and applies the
+resulting gain, the same for the four pixels of a 2x2 quad, to the delayed
+raw pixels.
+
+```
+ s_axis ──► stn_ingress ─┬─► stn_ltm_luma ── G0 ──► stn_ltm_reduce x3 ──► G1, G2, G3 stores
+                         │                                                     │
+                         │                       stn_ltm_collapse (level 2, T on G3) ──► G'2 store
+                         │                       stn_ltm_collapse (level 1)         ──► G'1 store
+                         │                                                     │
+                         └─► stn_ltm_ring (65 raw rows) ──► stn_ltm_luma ──► stn_ltm_collapse0 ──► stn_ltm_gain ──► stn_stream_out ──► m_axis
+ APB ◄──► stn_ltm_regs (registers, two frame contexts, two statistics sets, interrupts) ──► every unit
+```
+
+### Features
+
+- AXI4-Stream in, 64 bits (4 x RAW16), and out, 48 bits (4 x RAW12), with `tuser` start of
+  frame and `tlast` end of line, frames from 64 x 64 to MAX_WIDTH x MAX_HEIGHT.
+- Log luma G0 per quad from four programmed position weights, through a leading-one detector
+  and a generated 64-segment log2 table with interpolation, in stops with 12 fraction bits.
+- Three reduce levels with the 5 x 5 binomial filter and decimation, mirrored edges and odd
+  level sizes, fed by the input as it arrives, and a one-row G0 buffer per luma unit so a quad
+  with a padded pixel takes the G0 of the quad above.
+- Tone curve of 33 half-stop knots on the base, three detail remaps of 17 quarter-stop knots
+  that go on with their last segment's slope, expand with mirrored edges, and G'0 = G0 + c
+  exactly for T(x) = x + c with identity remaps.
+- Gain 2^g with g limited to GAIN_MIN and GAIN_MAX, through a generated exp2 table, rounded
+  half up and clamped to 12 bits. Per-frame statistics: a 32-bin histogram of the base,
+  gain-limited quads, clamped pixels and flagged rows, in two counting sets chosen by each row's
+  context.
+- A raw ring of 65 rows on the common ring cells (four 64-bit beats to a 256-bit word, one
+  macro a row at W = 4096), read two rows at a time for the gain. Output row r starts when input
+  row min(r + 61, H − 1) is written, so the line delay is 61 rows plus 32 clocks plus the frame
+  start wait of 0 to 4 clocks.
+- The common output cell under per-beat credits, so backpressure pauses the ring's read side and
+  never stalls a pipeline. Full rate for back-to-back frames with no blanking when W/P ≥ 98.
+- The shared ingress at 16-bit pixels with its per-beat pad mark, so the same recovery from short
+  and long lines, missing and early start of frame and illegal geometry. APB4 registers copied
+  per frame into two contexts, frame-done and error interrupts.
+- Build parameters PIXELS_PER_CLOCK (4, or 2) and MAX_WIDTH (256 to 8192).
+
 ## Folders
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | Verilog-2005 RTL, file lists `rtl/stn_top.f`, `rtl/stn_dm_top.f` and `rtl/stn_hdr_top.f`, common cells in `rtl/common/`, shared localparams in `rtl/include/` |
-| `sw/` | register headers for software, `stn_regs.h`, `stn_dm_regs.h` and `stn_hdr_regs.h` |
-| `doc/` | interfaces (`interface.rst`, `dm_interface.rst`, `hdr_interface.rst`), design specifications, unit notes, implementation, verification plans, formal proofs, design review |
+| `rtl/` | Verilog-2005 RTL, file lists `rtl/stn_top.f`, `rtl/stn_dm_top.f`, `rtl/stn_hdr_top.f` and `rtl/stn_ltm_top.f`, common cells in `rtl/common/`, shared localparams in `rtl/include/` |
+| `sw/` | register headers for software, `stn_regs.h`, `stn_dm_regs.h`, `stn_hdr_regs.h` and `stn_ltm_regs.h` |
+| `doc/` | interfaces (`interface.rst`, `dm_interface.rst`, `hdr_interface.rst`, `ltm_interface.rst`), design specifications, unit notes, implementation, verification plans, formal proofs, design review |
 | `dv/` | reference models, scenarios, testbenches, checkers, gate-level benches, mutants |
-| `syn/` | timing constraints (`stn_top.sdc`, `stn_dm_top.sdc`, `stn_hdr_top.sdc`) and the layout settings (`syn/layout/`) |
+| `syn/` | timing constraints (`stn_top.sdc`, `stn_dm_top.sdc`, `stn_hdr_top.sdc`, `stn_ltm_top.sdc`) and the layout settings (`syn/layout/`) |
 | `formal/` | SymbiYosys proofs |
 | `tools/` | the recipes that call the team's synthesis, layout, simulation and equivalence tools, with their versions |
 
@@ -145,8 +197,9 @@ object is never drawn from two captures.
 The test command is `make ci`, which runs:
 
 - `make lint`: Verilator `-Wall` and slang on the eight shipped builds of `stn_top` and the four
-  each of `stn_dm_top` and `stn_hdr_top`, and on `stn_ingress` alone with 16-bit pixels;
-- `make test`: the self-tests of the three reference models, then every top-level scenario, target,
+  each of `stn_dm_top`, `stn_hdr_top` and `stn_ltm_top`, and on `stn_ingress` alone with 16-bit
+  pixels;
+- `make test`: the self-tests of the four reference models, then every top-level scenario, target,
   build variant and unit testbench of `dv/tests/ci.txt`, bit-exact against the reference models;
 - `make elab`: the synthesis tool's design check (no latch, loop, undriven or multiply driven net);
 - `make coverage`: line and branch coverage of each block's RTL on Verilator over the same tests,
@@ -156,17 +209,19 @@ The test command is `make ci`, which runs:
 
 Outside CI:
 
-- `make synth`, `make synth-dm` and `make synth-hdr` synthesize the default build of `stn_top`, of
-  `stn_dm_top` and of `stn_hdr_top` for ASAP7 at the slow corner.
+- `make synth`, `make synth-dm`, `make synth-hdr` and `make synth-ltm` synthesize the default
+  build of `stn_top`, `stn_dm_top`, `stn_hdr_top` and `stn_ltm_top` for ASAP7 at the slow corner.
 - `make pnr` lays out the whole of `stn_top` at the default build with its units kept whole (layout
   `units`) under the OpenROAD flow scripts, at 333 MHz with the WC and BC corners, checks the
   reports, then proves the routed netlist equal to its synthesized netlist and that netlist equal
   to the RTL unit by unit, and runs the gate-level and X-start tests on the routed netlist.
   `units` is the sign-off layout. `make pnr PNR_LAYOUT=default` lays out the same build flat for
-  comparison. `make pnr-dm` (`make pnr PNR_DESIGN=stn_dm_top`) does the same for the demosaic, from
-  the same layout settings and its own constraints. `doc/implementation.rst` describes the flow.
+  comparison. `make pnr-dm` (`make pnr PNR_DESIGN=stn_dm_top`) and `make pnr-hdr`
+  (`make pnr PNR_DESIGN=stn_hdr_top`) do the same for the demosaic and the HDR merge, from the
+  same layout settings and their own constraints. `doc/implementation.rst` describes the flow.
 - `make gls` and `make xstart` run smoke_small on a netlist, the second checking that no control
-  output is unknown after reset.
+  output is unknown after reset, and `gls-dm`, `xstart-dm`, `gls-hdr` and `xstart-hdr` do the same
+  for the demosaic and the HDR merge.
 
 The tools used for each step are listed in `tools/README.rst`. Python 3 with NumPy and SciPy runs
 the models (`dv/requirements.txt`).
