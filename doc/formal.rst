@@ -284,3 +284,30 @@ Limits of the demosaic proofs
 - Statistics, interrupts and register reads of ``stn_dm_regs`` are not proved.
 - ``stn_dm_out``'s framing around the FIFO and the filter's use of credits are
   covered by simulation only.
+
+HDR merge
+---------
+
+The HDR proofs follow the same pattern, and their checkers are
+``stn_hdr_formal_fifo_chk`` and its neighbours in
+``dv/checkers/stn_hdr_formal_chk.sv``, bound in the HDR testbench by
+``dv/checkers/stn_hdr_formal_bind.sv``. The HDR cases therefore check every
+assumption below as an assertion on the whole block.
+
+======================== ========================================= ============ ======= ======
+Task                     Size                                      Method, k    Result  Time
+======================== ========================================= ============ ======= ======
+stn_credit_fifo/hdr40    DATA_W 4, DEPTH 40, one slice             induction, 2 proved  32.3 s
+======================== ========================================= ============ ======= ======
+
+Output FIFO
+~~~~~~~~~~~
+
+``stn_hdr_out`` keeps HDR_OUT_DEPTH (40) beats in one ``stn_credit_fifo``
+with the default MAX_ARRAY_BITS, so each entry is a single slice. The task
+hdr40 runs the harness of the demosaic's output FIFO at that depth and
+slicing, with the same environment and assertions. Free entries, filled
+entries and beats in flight add up to 40 in every clock, and no beat is
+written into a full FIFO. In the HDR testbench the checker is bound to the
+block's only credit FIFO, where ``in_reserve`` is ``ring_issue`` and
+``in_valid`` is ``merge_valid``.

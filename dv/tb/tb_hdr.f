@@ -11,3 +11,5 @@ dv/checkers/stn_dm_ram_chk.sv
 dv/checkers/stn_hdr_ring_chk.sv
 dv/checkers/stn_hdr_out_chk.sv
 dv/checkers/stn_hdr_ring_bind.sv
+dv/checkers/stn_hdr_formal_chk.sv
+dv/checkers/stn_hdr_formal_bind.sv
