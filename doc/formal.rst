@@ -297,8 +297,70 @@ assumption below as an assertion on the whole block.
 ======================== ========================================= ============ ======= ======
 Task                     Size                                      Method, k    Result  Time
 ======================== ========================================= ============ ======= ======
+stn_hdr_pair/prove       PAIR_WINDOW 0 to 7, heights 8 to 16       induction, 4 proved  7.4 s
+stn_hdr_pair/reach       same                                      cover, 30    reached 47.2 s
 stn_credit_fifo/hdr40    DATA_W 4, DEPTH 40, one slice             induction, 2 proved  32.3 s
 ======================== ========================================= ============ ======= ======
+
+Pairing
+~~~~~~~
+
+``stn_hdr_pair`` is proved with its two ``stn_hdr_pair_stream`` units on its
+own ports. PAIR_WINDOW is a free input of at most 7 that may change in any
+clock, as a register write can. The harness follows the pairs from the
+grants and closes, and each stream's open frames, rows of the newest pair
+and owed frame ends from the answers, frame end pulses and ring beats. The
+environment keeps these rules, which the ingresses, the rings and
+``stn_hdr_out`` follow:
+
+- A frame-start request stays high until its answer and is low in the clock
+  after it.
+- A stream writes beats only into its oldest open frame, with that frame's
+  context, and a frame's last beat is also a row's last beat.
+- A context closes only when it is open and both streams have ended their
+  frames of it.
+- A loaded context holds a legal height, which changes only in the clock
+  after a grant of that context.
+- While a stream still has a frame older than the newest pair open, the
+  other stream has written at most 3 rows of the newest pair. This follows
+  from the lockstep rings (HDR merge design specification, section Row
+  flow). The older frame has at most H − 1 rows complete, so at most H − 7
+  of its rows are released, and a ring of 10 rows then leaves the other
+  stream at most 3 rows past that frame.
+
+The assertions are:
+
+- Every answer (``regs_*_sof_ack``, with ``regs_*_sof_drop`` or
+  ``regs_*_sof_skip`` or neither) comes for a pending request, never with
+  both flags. Since the request falls after its answer, each request gets
+  exactly one.
+- A request is answered within 4 clocks, not counting the clocks in which
+  the pair it waits for waits for a free context or for its partner, the
+  stream owes a padded frame, or the stream's silence count ends its frame.
+  The partner wait is bounded by the next item, and the other two depend on
+  the output and on the stream's own beats. The cover task reaches the
+  bound.
+- A grant names the next context in turn, and that context is closed. At
+  most two pairs hold a context.
+- A pair leaves its window in the clock with n = PAIR_WINDOW at the latest,
+  where PAIR_WINDOW is the value of the clock before, so the window lasts at
+  most PAIR_WINDOW + 1 clocks.
+- PAIR_MISSED at an expiry is set only for a stream that is not a member of
+  the pair and whose request did not rise between the opening and the
+  expiry while the window was open. A skip answer goes only to a stream
+  that was absent from the newest legal pair while its request waited.
+- No stream is granted a frame while it owes a padded frame, and no stream
+  opens a pair while it owes one. The second needs the row limit of the
+  environment, and it is why the pairing has no wait for an opener's
+  padded frame.
+
+Induction needs the unit's state tied to the harness: the open frames and
+their contexts, the rows of the newest pair, the owed frame ends and the
+absent streams, and for each pending request whether it is decided, held in
+its stream or waiting in the forming pair, with the counted clocks each of
+these states allows. A held grant always names the newest pair, and a stream
+that owes a padded frame has exactly one open frame, of the other context,
+so the next grant waits until that frame has ended.
 
 Output FIFO
 ~~~~~~~~~~~

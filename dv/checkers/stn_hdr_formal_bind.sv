@@ -14,3 +14,36 @@ bind stn_credit_fifo stn_hdr_formal_fifo_chk #(
     .level     (level),
     .free_count(free_count)
 );
+
+bind stn_hdr_pair stn_hdr_formal_pair_chk u_formal_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .pair_window       (pair_window),
+    .ctx_height        (ctx_height),
+    .snap_take         (snap_take),
+    .pair_grant        (pair_grant),
+    .pair_grant_ctx    (pair_grant_ctx),
+    .pair_expire       (pair_expire),
+    .pair_waiting      (pair_waiting),
+    .pair_ctx_open     (pair_ctx_open),
+    .sof_req           ({ing_lg_sof_req, ing_hg_sof_req}),
+    .sof_ack           ({regs_lg_sof_ack, regs_hg_sof_ack}),
+    .sof_drop          ({regs_lg_sof_drop, regs_hg_sof_drop}),
+    .sof_skip          ({regs_lg_sof_skip, regs_hg_sof_skip}),
+    .sof_ctx           ({regs_lg_sof_ctx, regs_hg_sof_ctx}),
+    .frame_end         ({regs_lg_frame_end, regs_hg_frame_end}),
+    .ing_valid         ({ing_lg_valid, ing_hg_valid}),
+    .ring_ready        ({ring_lg_ready, ring_hg_ready}),
+    .ing_ctx           ({ing_lg_ctx, ing_hg_ctx}),
+    .ing_eol           ({ing_lg_eol, ing_hg_eol}),
+    .ing_eof           ({ing_lg_eof, ing_hg_eof}),
+    .out_frame_done    (out_frame_done),
+    .out_done_ctx      (out_done_ctx),
+    .stream_silent     ({pair_lg_err[1], pair_hg_err[1]}),
+    .pair_state        (pstate),
+    .pair_members      (members_q),
+    .pair_opening      (opening),
+    .pair_missed       (pair_missed),
+    .stream_owed       ({u_lg.owed, u_hg.owed}),
+    .stream_silent_fire({u_lg.silent_fire, u_hg.silent_fire})
+);

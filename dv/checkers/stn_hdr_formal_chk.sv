@@ -81,3 +81,341 @@ module stn_hdr_formal_fifo_chk #(
     /* verilator lint_on SYNCASYNCNET */
 
 endmodule
+
+// PAIRING
+module stn_hdr_formal_pair_chk (
+    clk,
+    rst_n,
+    pair_window,
+    ctx_height,
+    snap_take,
+    pair_grant,
+    pair_grant_ctx,
+    pair_expire,
+    pair_waiting,
+    pair_ctx_open,
+    sof_req,
+    sof_ack,
+    sof_drop,
+    sof_skip,
+    sof_ctx,
+    frame_end,
+    ing_valid,
+    ring_ready,
+    ing_ctx,
+    ing_eol,
+    ing_eof,
+    out_frame_done,
+    out_done_ctx,
+    stream_silent,
+    pair_state,
+    pair_members,
+    pair_opening,
+    pair_missed,
+    stream_owed,
+    stream_silent_fire
+);
+
+    `include "stn_hdr_consts.vh"
+
+    localparam PW_W = HDR_PAIR_WINDOW_W;
+    localparam WAIT_W = 4;
+    localparam ANSWER_BOUND = 4;
+    localparam LATE_ROWS = 3;
+    localparam [1:0] P_IDLE = 2'd0;
+    localparam [1:0] P_CTX = 2'd2;
+    localparam [1:0] P_WINDOW = 2'd3;
+
+    // Streams are vectors with HG in bit 0 and LG in bit 1.
+    input wire clk;
+    input wire rst_n;
+    input wire [PW_W-1:0] pair_window;
+    input wire [NUM_CTX*HEIGHT_W-1:0] ctx_height;
+    input wire snap_take;
+    input wire pair_grant;
+    input wire pair_grant_ctx;
+    input wire [1:0] pair_expire;
+    input wire pair_waiting;
+    input wire [NUM_CTX-1:0] pair_ctx_open;
+    input wire [1:0] sof_req;
+    input wire [1:0] sof_ack;
+    input wire [1:0] sof_drop;
+    input wire [1:0] sof_skip;
+    input wire [1:0] sof_ctx;
+    input wire [1:0] frame_end;
+    input wire [1:0] ing_valid;
+    input wire [1:0] ring_ready;
+    input wire [1:0] ing_ctx;
+    input wire [1:0] ing_eol;
+    input wire [1:0] ing_eof;
+    input wire out_frame_done;
+    input wire out_done_ctx;
+    input wire [1:0] stream_silent;
+    input wire [1:0] pair_state;
+    input wire [1:0] pair_members;
+    input wire [1:0] pair_opening;
+    input wire [1:0] pair_missed;
+    input wire [1:0] stream_owed;
+    input wire [1:0] stream_silent_fire;
+
+    // Assertions sample the reset synchronously through disable iff, which is intended.
+    /* verilator lint_off SYNCASYNCNET */
+
+    wire [1:0] grant_ack = sof_ack & ~sof_drop & ~sof_skip;
+    wire [1:0] beat = ing_valid & ring_ready;
+    wire [1:0] row_end = beat & ing_eol;
+    wire [1:0] frame_last = beat & ing_eof;
+
+    // CONTEXTS FROM THE GRANTS
+    reg [NUM_CTX-1:0] ctx_open_q;
+    reg [NUM_CTX-1:0] loaded_q;
+    reg [1:0] in_flight_q;
+    reg next_q;
+    reg newest_q;
+    reg grant_q;
+    reg grant_ctx_q;
+    reg running_q;
+    reg [NUM_CTX*HEIGHT_W-1:0] height_q;
+    reg [PW_W-1:0] window_q;
+    reg [PW_W-1:0] window_age;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ctx_open_q  <= {NUM_CTX{1'b0}};
+            loaded_q    <= {NUM_CTX{1'b0}};
+            in_flight_q <= 2'd0;
+            next_q      <= 1'b0;
+            newest_q    <= 1'b0;
+            grant_q     <= 1'b0;
+            grant_ctx_q <= 1'b0;
+            running_q   <= 1'b0;
+            height_q    <= {(NUM_CTX * HEIGHT_W) {1'b0}};
+            window_q    <= {PW_W{1'b0}};
+            window_age  <= {PW_W{1'b0}};
+        end else begin
+            in_flight_q <= in_flight_q + {1'b0, pair_grant} - {1'b0, out_frame_done};
+            if (pair_grant) begin
+                ctx_open_q[pair_grant_ctx] <= 1'b1;
+                loaded_q[pair_grant_ctx]   <= 1'b1;
+                next_q                     <= !pair_grant_ctx;
+                newest_q                   <= pair_grant_ctx;
+            end
+            if (out_frame_done) begin
+                ctx_open_q[out_done_ctx] <= 1'b0;
+            end
+            grant_q     <= pair_grant;
+            grant_ctx_q <= pair_grant_ctx;
+            running_q   <= 1'b1;
+            height_q    <= ctx_height;
+            window_q    <= pair_window;
+            window_age  <= (pair_state == P_WINDOW) ? window_age + 1'b1 : {PW_W{1'b0}};
+        end
+    end
+
+    wire window_open = (pair_state != P_WINDOW) || (window_age <= pair_window);
+    wire ctx_wait = (pair_state == P_CTX) && ctx_open_q[next_q];
+    wire [1:0] stalled = {2{ctx_wait}} | stream_owed | stream_silent_fire | ({2{pair_waiting}} & pair_members);
+
+    // PER STREAM
+    reg [1:0] req_q;
+    reg [1:0] ack_q;
+    reg [1:0] silent_q;
+    reg [1:0] owe_q;
+    reg [1:0] absent_q;
+    reg [1:0] absent_seen_q;
+    reg [1:0] rose_q;
+    reg [1:0] finished_q[0:NUM_CTX-1];
+    reg [1:0] open_count[0:1];
+    reg open_first[0:1];
+    reg open_second[0:1];
+    reg [HEIGHT_W-1:0] rows_q[0:1];
+    reg [WAIT_W-1:0] wait_q[0:1];
+
+    wire [1:0] rise = sof_req & ~req_q;
+    wire [1:0] pad_pulse = frame_end & ~silent_q;
+    wire [1:0] opens = grant_ack | pad_pulse;
+
+    integer s;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            req_q         <= 2'b00;
+            ack_q         <= 2'b00;
+            silent_q      <= 2'b00;
+            owe_q         <= 2'b00;
+            absent_q      <= 2'b00;
+            absent_seen_q <= 2'b00;
+            rose_q        <= 2'b00;
+            for (s = 0; s < NUM_CTX; s = s + 1) begin
+                finished_q[s] <= 2'b00;
+            end
+            for (s = 0; s < 2; s = s + 1) begin
+                open_count[s]  <= 2'd0;
+                open_first[s]  <= 1'b0;
+                open_second[s] <= 1'b0;
+                rows_q[s]      <= {HEIGHT_W{1'b0}};
+                wait_q[s]      <= {WAIT_W{1'b0}};
+            end
+        end else begin
+            req_q    <= sof_req;
+            ack_q    <= sof_ack;
+            silent_q <= stream_silent;
+            owe_q    <= (owe_q | pair_expire) & ~pad_pulse;
+            if (pair_grant) begin
+                absent_q <= 2'b00;
+                finished_q[pair_grant_ctx] <= 2'b00;
+            end else begin
+                absent_q <= absent_q | pair_expire;
+            end
+            absent_seen_q <= (absent_seen_q | (absent_q & sof_req)) & ~sof_ack;
+            rose_q <= snap_take ? 2'b00 : rose_q | (rise & {2{window_open}});
+
+            for (s = 0; s < 2; s = s + 1) begin
+                open_count[s] <= open_count[s] + {1'b0, opens[s]} - {1'b0, frame_last[s]};
+                if (frame_last[s]) begin
+                    open_first[s] <= open_second[s];
+                    finished_q[open_first[s]][s] <= 1'b1;
+                end
+                if (opens[s]) begin
+                    if (open_count[s] == {1'b0, frame_last[s]}) begin
+                        open_first[s] <= sof_ctx[s];
+                    end else begin
+                        open_second[s] <= sof_ctx[s];
+                    end
+                end
+
+                if (pair_grant) begin
+                    rows_q[s] <= {HEIGHT_W{1'b0}};
+                end else if (row_end[s] && (ing_ctx[s] == newest_q)) begin
+                    rows_q[s] <= rows_q[s] + 1'b1;
+                end
+
+                if (!sof_req[s] || sof_ack[s]) begin
+                    wait_q[s] <= {WAIT_W{1'b0}};
+                end else if (!stalled[s] && (wait_q[s] != {WAIT_W{1'b1}})) begin
+                    wait_q[s] <= wait_q[s] + 1'b1;
+                end
+            end
+        end
+    end
+
+    genvar g;
+    generate
+        for (g = 0; g < 2; g = g + 1) begin : g_stream
+            localparam string NAME = (g == 0) ? "HG" : "LG";
+
+            wire [WAIT_W-1:0] wait_now = wait_q[g];
+            wire [HEIGHT_W-1:0] other_rows = rows_q[1-g];
+
+            // ENVIRONMENT OF THE PROOF
+            a_req_held :
+            assert property (@(posedge clk) disable iff (!rst_n) sof_req[g] && !sof_ack[g] |=> sof_req[g])
+            else $error("%s frame-start request withdrawn before its answer", NAME);
+
+            a_req_gap :
+            assert property (@(posedge clk) disable iff (!rst_n) sof_ack[g] |=> !sof_req[g])
+            else $error("%s frame-start request high in the clock after its answer", NAME);
+
+            a_beat_open :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                ing_valid[g] |-> (open_count[g] != 2'd0) && (ing_ctx[g] == open_first[g]))
+            else $error("%s beat of context %0d outside its oldest open frame", NAME, $sampled(ing_ctx[g]));
+
+            a_eof_eol :
+            assert property (@(posedge clk) disable iff (!rst_n) ing_valid[g] && ing_eof[g] |-> ing_eol[g])
+            else $error("%s frame end without a row end", NAME);
+
+            a_late_rows :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                (open_count[g] != 2'd0) && (open_first[g] != newest_q) |-> (rows_q[1-g] <= LATE_ROWS))
+            else $error("%s still writes an older frame while the other stream has %0d rows of the newest pair",
+                        NAME, $sampled(other_rows));
+
+            // ANSWERS
+            a_ack_req :
+            assert property (@(posedge clk) disable iff (!rst_n) sof_ack[g] |-> sof_req[g])
+            else $error("%s answer without a request", NAME);
+
+            a_ack_kind :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                (sof_drop[g] || sof_skip[g]) |-> sof_ack[g] && !(sof_drop[g] && sof_skip[g]))
+            else $error("%s drop or skip without an answer, or both", NAME);
+
+            a_answer_bound :
+            assert property (@(posedge clk) disable iff (!rst_n) wait_q[g] <= ANSWER_BOUND)
+            else $error("%s request unanswered after %0d counted clocks", NAME, $sampled(wait_now));
+
+            // OWED FRAMES
+            a_grant_owed :
+            assert property (@(posedge clk) disable iff (!rst_n) grant_ack[g] |-> !owe_q[g])
+            else $error("%s granted a pair while it owes a padded frame", NAME);
+
+            a_opener_owed :
+            assert property (@(posedge clk) disable iff (!rst_n) snap_take && pair_opening[g] |-> !stream_owed[g])
+            else $error("%s opened a pair while it owes a padded frame", NAME);
+
+            // PAIR_MISSED
+            a_missed_absent :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                pair_missed[g] |-> !pair_members[g] && !rose_q[g] && !(rise[g] && window_open))
+            else $error("%s reported absent from a pair whose window it joined", NAME);
+
+            a_skip_absent :
+            assert property (@(posedge clk) disable iff (!rst_n) sof_skip[g] |-> absent_q[g] || absent_seen_q[g])
+            else $error("%s frame skipped without being absent from the newest pair", NAME);
+
+            c_answer_bound :
+            cover property (@(posedge clk) disable iff (!rst_n) sof_ack[g] && (wait_q[g] == ANSWER_BOUND));
+
+            c_missed :
+            cover property (@(posedge clk) disable iff (!rst_n) pair_missed[g]);
+        end
+    endgenerate
+
+    // ENVIRONMENT OF THE PROOF, CONTEXTS
+    a_close_finished :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_frame_done |-> ctx_open_q[out_done_ctx] && (finished_q[out_done_ctx] == 2'b11))
+    else $error("context %0d closed before both streams ended their frames of it", $sampled(out_done_ctx));
+
+    genvar c;
+    generate
+        for (c = 0; c < NUM_CTX; c = c + 1) begin : g_ctx
+            wire [HEIGHT_W-1:0] height = ctx_height[c*HEIGHT_W+:HEIGHT_W];
+
+            a_height_legal :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                loaded_q[c] |-> (height >= MIN_HEIGHT) && !height[0])
+            else $error("context %0d holds the illegal height %0d", c, $sampled(height));
+
+            a_height_load :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                running_q && !(grant_q && (grant_ctx_q == c)) |-> (height == height_q[c*HEIGHT_W+:HEIGHT_W]))
+            else $error("context %0d height changed without a grant", c);
+        end
+    endgenerate
+
+    // CONTEXTS
+    a_grant_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pair_grant |-> (pair_grant_ctx == next_q) && !ctx_open_q[pair_grant_ctx])
+    else $error("pair granted context %0d out of turn or while open", $sampled(pair_grant_ctx));
+
+    a_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) (in_flight_q <= NUM_CTX) && (pair_ctx_open == ctx_open_q))
+    else $error("%0d pairs hold contexts", $sampled(in_flight_q));
+
+    // WINDOW
+    a_window_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (pair_state == P_WINDOW) && (window_age != {PW_W{1'b0}}) |-> (window_age <= window_q))
+    else $error("pair still waits for its partner at n = %0d, PAIR_WINDOW %0d", $sampled(window_age),
+                $sampled(window_q));
+
+    c_window_full :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        (pair_state == P_WINDOW) && (window_age == pair_window) && (pair_window != {PW_W{1'b0}}));
+
+    /* verilator lint_on SYNCASYNCNET */
+
+endmodule
