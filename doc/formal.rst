@@ -2,8 +2,9 @@ Formal proofs
 =============
 
 We prove the FIFO, the read burst splitter and the write master of
-``stn_top``, and the frame contexts, the output FIFO and the row ring of the
-demosaic, with SymbiYosys at small sizes. Each proof is a harness module that instantiates the
+``stn_top``, the frame contexts, the output FIFO and the row ring of the
+demosaic, and the pairing, the two rings and the output FIFO of the HDR
+merge, with SymbiYosys at small sizes. Each proof is a harness module that instantiates the
 unit, drives its inputs freely under a few assumptions and checks immediate
 assertions every clock. All proofs below are complete k-induction proofs, so no
 result depends on a bound. Every harness also has cover statements, which we
@@ -16,8 +17,8 @@ undecided counts as failed. The same properties are written as concurrent
 assertions in the simulation checkers ``stn_formal_fifo_chk``,
 ``stn_formal_ar_chk`` and ``stn_formal_wr_chk`` (``dv/checkers/stn_formal_chk.sv``)
 and ``stn_dm_formal_regs_chk``, ``stn_dm_formal_fifo_chk`` and
-``stn_dm_formal_ring_chk`` (``dv/checkers/stn_dm_formal_chk.sv``), which are
-bound to the same units. In simulation the assumptions of a proof become
+``stn_dm_formal_ring_chk`` (``dv/checkers/stn_dm_formal_chk.sv``), and the
+HDR checkers of the section HDR merge, which are bound to the same units. In simulation the assumptions of a proof become
 assertions, so the tests check that the rest of the block keeps them.
 
 Results
@@ -46,8 +47,8 @@ stn_wr_pack/ppc4         P 4, MAX_WIDTH 256                       induction, 4  
 stn_wr_pack/reach        P 4                                      cover, 12     reached 0.8 s
 ======================== ======================================== ============= ======= ========
 
-ADDR_WIDTH is 32 in every proof. The whole run, the demosaic's tasks
-included, takes about 4 minutes on a loaded machine. No assertion
+ADDR_WIDTH is 32 in every proof. The whole run, the demosaic's and the HDR
+merge's tasks included, takes about 7 minutes on an idle machine. No assertion
 failed on the RTL. As a check of the harnesses we broke each unit by hand in
 a scratch copy (the FIFO's full test, pointer wrap and stored data, the read
 credit compare, the 4 KB tail test, the ``wlast`` compare, the B credit, the W
@@ -291,15 +292,19 @@ HDR merge
 The HDR proofs follow the same pattern, and their checkers are
 ``stn_hdr_formal_fifo_chk`` and its neighbours in
 ``dv/checkers/stn_hdr_formal_chk.sv``, bound in the HDR testbench by
-``dv/checkers/stn_hdr_formal_bind.sv``. The HDR cases therefore check every
-assumption below as an assertion on the whole block.
+``dv/checkers/stn_hdr_formal_bind.sv``. The HDR cases therefore check each
+rule of the environments below as an assertion on the whole block, except
+the sizes, which are PAIR_WINDOW and the ring proof's fixed geometry.
 
 ======================== ========================================= ============ ======= ======
 Task                     Size                                      Method, k    Result  Time
 ======================== ========================================= ============ ======= ======
-stn_hdr_pair/prove       PAIR_WINDOW 0 to 7, heights 8 to 16       induction, 4 proved  7.4 s
-stn_hdr_pair/reach       same                                      cover, 30    reached 47.2 s
-stn_credit_fifo/hdr40    DATA_W 4, DEPTH 40, one slice             induction, 2 proved  32.3 s
+stn_hdr_pair/prove       PAIR_WINDOW 0 to 7, heights 8 to 16       induction, 4 proved  4.2 s
+stn_hdr_pair/reach       same                                      cover, 30    reached 33.3 s
+stn_hdr_ring/p4          P 4, MAX_WIDTH 32, WORD_BEATS 5           induction, 2 proved  39.9 s
+stn_hdr_ring/p2          P 2, MAX_WIDTH 32, WORD_BEATS 10          induction, 2 proved  39.9 s
+stn_hdr_ring/reach_p4    P 4, MAX_WIDTH 32                         cover, 44    reached 42.2 s
+stn_credit_fifo/hdr40    DATA_W 4, DEPTH 40, one slice             induction, 2 proved  36.0 s
 ======================== ========================================= ============ ======= ======
 
 Pairing
@@ -337,9 +342,10 @@ The assertions are:
 - A request is answered within 4 clocks, not counting the clocks in which
   the pair it waits for waits for a free context or for its partner, the
   stream owes a padded frame, or the stream's silence count ends its frame.
-  The partner wait is bounded by the next item, and the other two depend on
-  the output and on the stream's own beats. The cover task reaches the
-  bound.
+  The wait for the partner is bounded by the window below, the wait for a
+  context depends on the output and the wait for a padded frame on the
+  stream's own open frame. A silence end holds an answer for one clock. The
+  cover task reaches the bound.
 - A grant names the next context in turn, and that context is closed. At
   most two pairs hold a context.
 - A pair leaves its window in the clock with n = PAIR_WINDOW at the latest,
@@ -362,6 +368,53 @@ these states allows. A held grant always names the newest pair, and a stream
 that owes a padded frame has exactly one open frame, of the other context,
 so the next grant waits until that frame has ended.
 
+Rings
+~~~~~
+
+The ring harness builds ``stn_hdr_ring``'s read side from the same cells: two
+``stn_ring_store`` instances with their own allocation and one
+``stn_ring_sched`` with RINGS 2 that reads both, at ROWS 10, HALF 3 and
+HDR_WORD_BEATS whole beats per word, all taken from the HDR include files.
+Pixels are one bit wide. WORD_BEATS 5 at P 4 leaves a partial word in every
+row of 8 beats, and the free width lets rows of 4 beats hold one partial
+word. ``dst_free`` is tied high and ``dst_ready`` is free, as the output
+credit is. The environment is:
+
+- Both contexts hold one legal geometry for the whole run, with heights of
+  8 to 16 rows.
+- A row has at most MAX_WIDTH/P beats.
+- Row n carries the same context in both streams, as the pairing gives
+  every pair H rows in each ring. The harness keeps the context of each
+  stream's row in every slot, and only a row's last beat counts.
+
+The assertions are, for each ring:
+
+- Released ≤ complete ≤ allocated ≤ released + 10, in the ring's own
+  CNT_W-bit counters, and the ring allocates exactly the rows it has begun.
+- Every slot the window reads, while a row streams and in the clock it
+  starts, holds a complete row that is not released and is not written.
+  No RAM is read and written in one clock, no slot is read that holds no
+  complete row, and no complete row is written before its release.
+
+and for the two rings together:
+
+- Both rings have released the same number of rows, so a slot holds the
+  same stream row in both, and every slot the window reads is complete in
+  both rings and holds rows of the same context. Since both rings are read
+  with one request, one address and one select, they read the same word of
+  the same row of the same pair.
+- Neither stream has written more than 10 rows ahead of the other.
+
+The schedule's state is tied to the counts as in the demosaic's ring proof.
+The cover task reaches a full ring that refuses a row, a stream 4 rows ahead
+of the other at a row start, a read while the other ring writes, and a
+release.
+
+In the HDR testbench the checker also asserts that each stream's rows follow
+frames of the context's height with contexts in turn, and that every window
+row has the context of its center row, so there equal contexts mean the same
+frame.
+
 Output FIFO
 ~~~~~~~~~~~
 
@@ -373,3 +426,23 @@ entries and beats in flight add up to 40 in every clock, and no beat is
 written into a full FIFO. In the HDR testbench the checker is bound to the
 block's only credit FIFO, where ``in_reserve`` is ``ring_issue`` and
 ``in_valid`` is ``merge_valid``.
+
+No assertion failed on the RTL. As a check of the harnesses we broke the
+pairing's context test at the grant and the ring store's free test in a
+scratch copy, and both changes made their proofs fail.
+
+Limits of the HDR proofs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The pairing proof runs with PAIR_WINDOW up to 7 and heights up to 16. The
+  bound on the answer does not depend on either, and the window bound is
+  stated in PAIR_WINDOW.
+- The answer bound leaves out the clocks spent waiting for a context, for
+  the stream's own open frames to end before its padding and for the
+  partner. Progress of the output and of the ingress is left to simulation.
+- The silence count, the late partner's H/2 row limit and the error bits
+  other than PAIR_MISSED are not proved.
+- The ring proof keeps one geometry and proves that both rings read the
+  same row with the same context. That the rows of a window belong to the
+  center's frame is checked in simulation only.
+- The ring data path and the window flags are not proved.

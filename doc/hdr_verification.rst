@@ -414,8 +414,9 @@ gave no answer after 1,549 s. No HDR row is waived.
 Not verified
 ------------
 
-- No layout, no proof of a netlist against the RTL and no formal proof of the
-  HDR merge.
+- No layout and no proof of a netlist against the RTL of the HDR merge. The
+  formal proofs cover the pairing, the rings and the output FIFO only (Formal
+  proofs, section HDR merge).
 - The two streams' shot noise is drawn independently in the sensor model,
   where a dual-gain sensor shares it.
 - Ring holds are known to the case builder only within a range, so

@@ -47,3 +47,28 @@ bind stn_hdr_pair stn_hdr_formal_pair_chk u_formal_chk (
     .stream_owed       ({u_lg.owed, u_hg.owed}),
     .stream_silent_fire({u_lg.silent_fire, u_hg.silent_fire})
 );
+
+bind stn_hdr_ring stn_hdr_formal_ring_chk #(
+    .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+    .MAX_WIDTH       (MAX_WIDTH)
+) u_formal_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .regs_geometry(regs_geometry),
+    .ing_valid    ({ing_lg_valid, ing_hg_valid}),
+    .ring_ready   ({ring_lg_ready, ring_hg_ready}),
+    .ing_ctx      ({ing_lg_ctx, ing_hg_ctx}),
+    .ing_eol      ({ing_lg_eol, ing_hg_eol}),
+    .rows_alloc   ({u_lg_store.rows_alloc, u_hg_store.rows_alloc}),
+    .rows_done    ({lg_rows_done, hg_rows_done}),
+    .rows_released({u_lg_store.rows_released, u_hg_store.rows_released}),
+    .row_ctx      ({lg_row_ctx, hg_row_ctx}),
+    .ram_write    ({u_lg_store.ram_wr_req, u_hg_store.ram_wr_req}),
+    .ram_read     ({u_lg_store.ram_rd_req, u_hg_store.ram_rd_req}),
+    .ring_alloc   (sched_alloc),
+    .sched_release(sched_release),
+    .active       (u_sched.active),
+    .stream_mask  (u_sched.stream_mask),
+    .plan_mask    (u_sched.plan_mask),
+    .stream_ctx   (u_sched.stream_ctx)
+);

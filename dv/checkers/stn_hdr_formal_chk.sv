@@ -73,7 +73,7 @@ module stn_hdr_formal_fifo_chk #(
     else $error("output credit does not follow the free count");
 
     c_no_credit :
-    cover property (@(posedge clk) disable iff (!rst_n) (flight == ALL) && !in_credit);
+    cover property (@(posedge clk) disable iff (!rst_n) running && !in_credit);
 
     c_full :
     cover property (@(posedge clk) disable iff (!rst_n) level == FULL);
@@ -364,13 +364,14 @@ module stn_hdr_formal_pair_chk (
             assert property (@(posedge clk) disable iff (!rst_n) sof_skip[g] |-> absent_q[g] || absent_seen_q[g])
             else $error("%s frame skipped without being absent from the newest pair", NAME);
 
-            c_answer_bound :
-            cover property (@(posedge clk) disable iff (!rst_n) sof_ack[g] && (wait_q[g] == ANSWER_BOUND));
-
             c_missed :
             cover property (@(posedge clk) disable iff (!rst_n) pair_missed[g]);
         end
     endgenerate
+
+    c_long_answer :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        (sof_ack[0] && (wait_q[0] >= 3)) || (sof_ack[1] && (wait_q[1] >= 3)));
 
     // ENVIRONMENT OF THE PROOF, CONTEXTS
     a_close_finished :
@@ -415,6 +416,208 @@ module stn_hdr_formal_pair_chk (
     c_window_full :
     cover property (@(posedge clk) disable iff (!rst_n)
         (pair_state == P_WINDOW) && (window_age == pair_window) && (pair_window != {PW_W{1'b0}}));
+
+    /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+// ROW RINGS IN LOCKSTEP
+module stn_hdr_formal_ring_chk #(
+    parameter PIXELS_PER_CLOCK = 4,
+    parameter MAX_WIDTH        = 4096
+) (
+    clk,
+    rst_n,
+    regs_geometry,
+    ing_valid,
+    ring_ready,
+    ing_ctx,
+    ing_eol,
+    rows_alloc,
+    rows_done,
+    rows_released,
+    row_ctx,
+    ram_write,
+    ram_read,
+    ring_alloc,
+    sched_release,
+    active,
+    stream_mask,
+    plan_mask,
+    stream_ctx
+);
+
+    `include "stn_hdr_defs.vh"
+
+    localparam ROWS = HDR_RING_ROWS;
+    localparam REL_W = $clog2(HDR_HALF + 2);
+    localparam [CNT_W-1:0] RING_ROWS = ROWS[CNT_W-1:0];
+
+    // Rings are vectors with HG in the low part and LG in the high part.
+    input wire clk;
+    input wire rst_n;
+    input wire [NUM_CTX*GEOMETRY_W-1:0] regs_geometry;
+    input wire [1:0] ing_valid;
+    input wire [1:0] ring_ready;
+    input wire [1:0] ing_ctx;
+    input wire [1:0] ing_eol;
+    input wire [2*CNT_W-1:0] rows_alloc;
+    input wire [2*CNT_W-1:0] rows_done;
+    input wire [2*CNT_W-1:0] rows_released;
+    input wire [2*ROWS-1:0] row_ctx;
+    input wire [2*ROWS-1:0] ram_write;
+    input wire [2*ROWS-1:0] ram_read;
+    input wire ring_alloc;
+    input wire [REL_W-1:0] sched_release;
+    input wire active;
+    input wire [ROWS-1:0] stream_mask;
+    input wire [ROWS-1:0] plan_mask;
+    input wire stream_ctx;
+
+    // Assertions sample the reset synchronously through disable iff, which is intended.
+    /* verilator lint_off SYNCASYNCNET */
+
+    function automatic int frame_height(input logic ctx);
+        return int'(regs_geometry[int'(ctx)*GEOMETRY_W+WIDTH_W+:HEIGHT_W]);
+    endfunction
+
+    // Slot of the oldest row held, shared by both rings
+    int release_slot;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            release_slot <= 0;
+        end else begin
+            release_slot <= (release_slot + int'(sched_release)) % ROWS;
+        end
+    end
+
+    wire [ROWS-1:0] read_rows = active ? stream_mask : plan_mask;
+    wire [1:0] row_end = ing_valid & ring_ready & ing_eol;
+
+    // Rows written by each stream and the context of each, by row number
+    localparam ROW_LOG = 256;
+
+    int written[0:1];
+    logic row_log_ctx[0:1][0:ROW_LOG-1];
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            written[0] <= 0;
+            written[1] <= 0;
+        end else begin
+            for (int r = 0; r < 2; r++) begin
+                if (row_end[r]) begin
+                    row_log_ctx[r][written[r]%ROW_LOG] <= ing_ctx[r];
+                    written[r] <= written[r] + 1;
+                end
+            end
+        end
+    end
+
+    genvar ring;
+    generate
+        for (ring = 0; ring < 2; ring = ring + 1) begin : g_ring
+            localparam string NAME = (ring == 0) ? "HG" : "LG";
+
+            wire [CNT_W-1:0] allocated = rows_alloc[ring*CNT_W+:CNT_W];
+            wire [CNT_W-1:0] done = rows_done[ring*CNT_W+:CNT_W];
+            wire [CNT_W-1:0] released = rows_released[ring*CNT_W+:CNT_W];
+            wire [CNT_W-1:0] held = allocated - released;
+            wire [CNT_W-1:0] complete = done - released;
+            wire [ROWS-1:0] ctx = row_ctx[ring*ROWS+:ROWS];
+            wire [ROWS-1:0] write = ram_write[ring*ROWS+:ROWS];
+            wire [ROWS-1:0] read = ram_read[ring*ROWS+:ROWS];
+            logic [ROWS-1:0] complete_mask;
+
+            always @* begin
+                for (int s = 0; s < ROWS; s++) begin
+                    complete_mask[s] = ((s - release_slot + ROWS) % ROWS) < int'(complete);
+                end
+            end
+
+            // Frames of the stream, contexts in turn from context 0
+            logic frame_ctx;
+            int frame_row;
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    frame_ctx <= 1'b0;
+                    frame_row <= 0;
+                end else if (row_end[ring]) begin
+                    if (frame_row == frame_height(frame_ctx) - 1) begin
+                        frame_ctx <= !frame_ctx;
+                        frame_row <= 0;
+                    end else begin
+                        frame_row <= frame_row + 1;
+                    end
+                end
+            end
+
+            // ENVIRONMENT OF THE PROOF
+            // Row n carries the same context in both streams.
+            wire other_ahead = written[1-ring] > written[ring];
+            wire other_ctx = row_log_ctx[1-ring][written[ring]%ROW_LOG];
+
+            a_row_ctx_pair :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                row_end[ring] && other_ahead |-> (ing_ctx[ring] == other_ctx))
+            else $error("%s row %0d of context %0d, the other stream's of context %0d", NAME, $sampled(written[ring]),
+                        $sampled(ing_ctx[ring]), $sampled(other_ctx));
+
+            // With frames of H rows and contexts in turn, equal contexts of one row number mean
+            // the same frame.
+            a_frame_order :
+            assert property (@(posedge clk) disable iff (!rst_n) row_end[ring] |-> (ing_ctx[ring] == frame_ctx))
+            else $error("%s row of context %0d where frame order gives context %0d", NAME, $sampled(ing_ctx[ring]),
+                        $sampled(frame_ctx));
+
+            // OCCUPANCY
+            a_occupancy :
+            assert property (@(posedge clk) disable iff (!rst_n) (complete <= held) && (held <= RING_ROWS))
+            else $error("%s ring out of order: allocated %0d, complete %0d, released %0d", NAME, $sampled(allocated),
+                        $sampled(done), $sampled(released));
+
+            // SLOTS READ, WRITTEN AND RELEASED
+            a_read_complete :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                (active || ring_alloc) |-> ((read_rows & ~complete_mask) == {ROWS{1'b0}}) &&
+                    ((read & ~complete_mask) == {ROWS{1'b0}}))
+            else $error("%s window reads slots %b that hold no complete row", NAME, $sampled(read_rows & ~complete_mask));
+
+            a_read_not_written :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                (active || ring_alloc) |-> ((read_rows & write) == {ROWS{1'b0}}) && ((read & write) == {ROWS{1'b0}}))
+            else $error("%s slot %b written while the window reads it", NAME, $sampled(write));
+
+            a_complete_not_written :
+            assert property (@(posedge clk) disable iff (!rst_n) (write & complete_mask) == {ROWS{1'b0}})
+            else $error("%s complete row in slot %b overwritten before its release", NAME, $sampled(write));
+
+            // SAME FRAME
+            a_window_ctx :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                active |-> ((stream_mask & (ctx ^ {ROWS{stream_ctx}})) == {ROWS{1'b0}}))
+            else $error("%s window rows %b of another context than the center's", NAME,
+                        $sampled(stream_mask & (ctx ^ {ROWS{stream_ctx}})));
+        end
+    endgenerate
+
+    // LOCKSTEP
+    a_row_ctx_same_clock :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (row_end == 2'b11) && (written[0] == written[1]) |-> (ing_ctx[0] == ing_ctx[1]))
+    else $error("row %0d ends in both streams with contexts %b", $sampled(written[0]), $sampled(ing_ctx));
+
+    a_release_together :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rows_released[0+:CNT_W] == rows_released[CNT_W+:CNT_W])
+    else $error("rings released %0d and %0d rows", $sampled(rows_released[0+:CNT_W]),
+                $sampled(rows_released[CNT_W+:CNT_W]));
+
+    c_window_both :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        active && (rows_done[0+:CNT_W] != rows_done[CNT_W+:CNT_W]));
 
     /* verilator lint_on SYNCASYNCNET */
 

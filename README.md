@@ -288,7 +288,7 @@ into `u_ratio.high_s1`). The synthesis tool's layout estimate is met by 740 ps o
 Before every gain and blend product got its own kept copy of its operand, the same run met the
 layout estimate by only 3 ps, on the gain ratio's fan-out to the motion unit's products. The
 HDR merge has not been laid out, and no netlist of it has been proved against its RTL; both
-follow in a later release, as do its formal proofs.
+follow in a later release.
 
 ### Tests of the three blocks
 
@@ -300,9 +300,9 @@ its unit testbench. `make coverage` measures, over the same tests, each block's 
 common cells that two or more blocks build: `stn_top` 99.7% of lines (1,509 of 1,513) and 99.4%
 of branches (622 of 626), the demosaic 100% (460 lines, 196 branches), the HDR merge 100% (593
 lines, 232 branches) and the common cells 100% of lines (729) and 99.2% of branches (365 of 368),
-with six exclusions, each with its reason in `dv/coverage/exclusions.txt`, and every one of the 95
-cover properties of the checkers is hit. `make formal` passes 26 tasks (19 proofs by
-k-induction, 7 cover checks). `make mutants` runs 76 deliberate faults: of the 30 rows of
+with six exclusions, each with its reason in `dv/coverage/exclusions.txt`, and every one of the 101
+cover properties of the checkers is hit. `make formal` passes 32 tasks (23 proofs by
+k-induction, 9 cover checks). `make mutants` runs 76 deliberate faults: of the 30 rows of
 `stn_top`, 22 are caught by a test, 7 are proved equivalent and one is waived (M30, the reason is
 in `dv/mutants/waivers.tsv`); of the 30 rows of the demosaic, 26 are caught and 4 are proved
 equivalent; of the 16 rows of the HDR merge, 13 are caught and 3 are proved equivalent. `.ci/run`
@@ -325,8 +325,9 @@ gate-level test and the X-start check pass. Every feature of its plan is built, 
 issue below is a data corruption or a hang.
 
 The HDR merge `stn_hdr_top` is complete in RTL and meets its targets in simulation, with its 16
-mutant rows caught or proved equivalent. It has no layout, netlist equivalence proof or formal
-proof yet, so it is not part of the release.
+mutant rows caught or proved equivalent. Its pairing, rings and output FIFO are proved by
+`make formal`. It has no layout or netlist equivalence proof yet, so it is not part of the
+release.
 
 ## Known issues
 
@@ -359,7 +360,8 @@ proof yet, so it is not part of the release.
 - Demosaic: the ring's data path (word packing, held words, window select and mirroring) is
   covered by simulation only, and the whole demosaic netlist is proved against the RTL module by
   module, not in one job.
-- HDR merge: no layout, no proof of a netlist against the RTL and no formal proof yet.
+- HDR merge: no layout and no proof of a netlist against the RTL. The formal proofs cover the
+  pairing, the rings and the output FIFO, not the motion and merge arithmetic.
   `make synth-hdr` is its only implementation run.
 - HDR merge: the line delay is not one figure. It includes the frame start wait q of 0, 2 or 4
   clocks, the beats queued behind a start beat while its pairing request is answered, which
