@@ -305,8 +305,9 @@ module stn_hdr_pair_props #(
     // streams have ended their frames of it. Loaded contexts hold legal heights, and change
     // only in the clock after their grant. While a stream still writes a frame older than the
     // newest pair, the other stream has at most three rows of that pair in its ring, because
-    // the rings are read in lockstep (design specification, section Row flow).
+    // the rings are read in lockstep (HDR merge design specification, section Row flow).
     integer c;
+    integer i;
 
     always @(*) begin
         if (!started) begin
@@ -321,22 +322,22 @@ module stn_hdr_pair_props #(
             end
         end
         if (rst_n) begin
-            for (s = 0; s < 2; s = s + 1) begin
-                if (req_q[s] && !ack_q[s]) begin
-                    assume (ing_sof_req[s]);
+            for (i = 0; i < 2; i = i + 1) begin
+                if (req_q[i] && !ack_q[i]) begin
+                    assume (ing_sof_req[i]);
                 end
-                if (ack_q[s]) begin
-                    assume (!ing_sof_req[s]);
+                if (ack_q[i]) begin
+                    assume (!ing_sof_req[i]);
                 end
-                if (ing_valid[s]) begin
-                    assume (open_count[s] != 2'd0);
-                    assume (ing_ctx[s] == open_first[s]);
+                if (ing_valid[i]) begin
+                    assume (open_count[i] != 2'd0);
+                    assume (ing_ctx[i] == open_first[i]);
                 end
-                if (ing_valid[s] && ing_eof[s]) begin
-                    assume (ing_eol[s]);
+                if (ing_valid[i] && ing_eof[i]) begin
+                    assume (ing_eol[i]);
                 end
-                if ((open_count[s] != 2'd0) && (open_first[s] != newest_q)) begin
-                    assume (rows_q[1-s] <= LATE_ROWS);
+                if ((open_count[i] != 2'd0) && (open_first[i] != newest_q)) begin
+                    assume (rows_q[1-i] <= LATE_ROWS);
                 end
             end
             if (out_frame_done) begin
@@ -354,103 +355,105 @@ module stn_hdr_pair_props #(
     end
 
     // ASSERTIONS
+    integer t;
+
     always @(posedge clk) begin
         if (rst_n) begin
-            for (s = 0; s < 2; s = s + 1) begin
+            for (t = 0; t < 2; t = t + 1) begin
                 // one answer per request, within the bound
-                if (sof_ack[s]) begin
-                    assert (ing_sof_req[s]);
+                if (sof_ack[t]) begin
+                    assert (ing_sof_req[t]);
                 end
-                if (sof_drop[s] || sof_skip[s]) begin
-                    assert (sof_ack[s]);
+                if (sof_drop[t] || sof_skip[t]) begin
+                    assert (sof_ack[t]);
                 end
-                assert (!(sof_drop[s] && sof_skip[s]));
-                assert (!(hold_drop[s] && hold_skip[s]));
-                assert (wait_q[s] <= ANSWER_BOUND);
-                if (ing_sof_req[s] && !u_dut.decided_q[s]) begin
-                    assert (wait_q[s] <= 1);
+                assert (!(sof_drop[t] && sof_skip[t]));
+                assert (!(hold_drop[t] && hold_skip[t]));
+                assert (wait_q[t] <= ANSWER_BOUND);
+                if (ing_sof_req[t] && !u_dut.decided_q[t]) begin
+                    assert (wait_q[t] <= 1);
                 end
-                if ((pstate == P_CHECK) && member[s]) begin
-                    assert (wait_q[s] <= 2);
+                if ((pstate == P_CHECK) && member[t]) begin
+                    assert (wait_q[t] <= 2);
                 end
-                if (((pstate == P_CTX) && member[s]) || hold[s]) begin
-                    assert (wait_q[s] <= 3);
+                if (((pstate == P_CTX) && member[t]) || hold[t]) begin
+                    assert (wait_q[t] <= 3);
                 end
 
                 // no grant while a padded frame is owed, and no opener owes one
-                if (grant_ack[s]) begin
-                    assert (!owe_q[s]);
+                if (grant_ack[t]) begin
+                    assert (!owe_q[t]);
                 end
-                if (snap_take && u_dut.opening[s]) begin
-                    assert (!owed[s]);
+                if (snap_take && u_dut.opening[t]) begin
+                    assert (!owed[t]);
                 end
 
                 // PAIR_MISSED only for a stream absent from the window
-                if (missed[s]) begin
-                    assert (!rose_q[s] && !(rise[s] && window_open));
-                    assert (!member[s]);
+                if (missed[t]) begin
+                    assert (!rose_q[t] && !(rise[t] && window_open));
+                    assert (!member[t]);
                 end
-                if (sof_skip[s] || (hold[s] && hold_skip[s])) begin
-                    assert (absent_q[s] || absent_seen_q[s]);
+                if (sof_skip[t] || (hold[t] && hold_skip[t])) begin
+                    assert (absent_q[t] || absent_seen_q[t]);
                 end
 
                 // bookkeeping that induction needs
-                if (u_dut.decided_q[s]) begin
-                    assert (ing_sof_req[s]);
-                    assert (sof_ack[s] || hold[s] || (forming && member[s]));
+                if (u_dut.decided_q[t]) begin
+                    assert (ing_sof_req[t]);
+                    assert (sof_ack[t] || hold[t] || (forming && member[t]));
                 end
-                if ((forming && member[s]) || hold[s] || sof_ack[s]) begin
-                    assert (u_dut.decided_q[s]);
+                if ((forming && member[t]) || hold[t] || sof_ack[t]) begin
+                    assert (u_dut.decided_q[t]);
                 end
-                if (forming && member[s]) begin
-                    assert (!hold[s] && !sof_ack[s]);
+                if (forming && member[t]) begin
+                    assert (!hold[t] && !sof_ack[t]);
                 end
-                if ((pstate != P_IDLE) && rose_q[s]) begin
-                    assert (member[s]);
+                if ((pstate != P_IDLE) && rose_q[t]) begin
+                    assert (member[t]);
                 end
-                assert (owe_q[s] == (stream_owe[s] || pad_pulse[s]));
-                assert (unit_rows[s] == rows_q[s]);
-                assert (open_count[s] <= 2'd2);
-                assert (unit_open_count[s] == open_count[s] + opens[s]);
-                assert (!(grant_ack[s] && pad_pulse[s]));
-                if (pad_pulse[s]) begin
-                    assert (open_count[s] == 2'd0);
+                assert (owe_q[t] == (stream_owe[t] || pad_pulse[t]));
+                assert (unit_rows[t] == rows_q[t]);
+                assert (open_count[t] <= 2'd2);
+                assert (unit_open_count[t] == open_count[t] + opens[t]);
+                assert (!(grant_ack[t] && pad_pulse[t]));
+                if (pad_pulse[t]) begin
+                    assert (open_count[t] == 2'd0);
                 end
-                if (open_count[s] != 2'd0) begin
-                    assert (unit_first[s] == open_first[s]);
-                    assert (ctx_open_q[open_first[s]] && !finished_q[open_first[s]][s]);
+                if (open_count[t] != 2'd0) begin
+                    assert (unit_first[t] == open_first[t]);
+                    assert (ctx_open_q[open_first[t]] && !finished_q[open_first[t]][t]);
                 end
-                if (open_count[s] == 2'd2) begin
-                    assert (unit_second[s] == open_second[s]);
-                    assert (ctx_open_q[open_second[s]] && !finished_q[open_second[s]][s]);
-                    assert (open_second[s] != open_first[s]);
+                if (open_count[t] == 2'd2) begin
+                    assert (unit_second[t] == open_second[t]);
+                    assert (ctx_open_q[open_second[t]] && !finished_q[open_second[t]][t]);
+                    assert (open_second[t] != open_first[t]);
                 end
-                if (opens[s]) begin
-                    assert (open_count[s] <= 2'd1);
-                    assert ((open_count[s] == 2'd0) || (open_first[s] != sof_ctx[s]));
-                    assert (((open_count[s] == 2'd0) ? unit_first[s] : unit_second[s]) == sof_ctx[s]);
-                    assert (ctx_open_q[sof_ctx[s]] && !finished_q[sof_ctx[s]][s]);
+                if (opens[t]) begin
+                    assert (open_count[t] <= 2'd1);
+                    assert ((open_count[t] == 2'd0) || (open_first[t] != sof_ctx[t]));
+                    assert (((open_count[t] == 2'd0) ? unit_first[t] : unit_second[t]) == sof_ctx[t]);
+                    assert (ctx_open_q[sof_ctx[t]] && !finished_q[sof_ctx[t]][t]);
                 end
-                if (hold_grant[s]) begin
-                    assert (ctx_open_q[hold_ctx[s]] && !finished_q[hold_ctx[s]][s]);
-                    assert (unit_open_count[s] <= 2'd1);
-                    assert ((unit_open_count[s] == 2'd0) || (unit_first[s] != hold_ctx[s]));
-                    assert (hold_ctx[s] == newest_q);
-                    assert (!owed[s]);
-                    assert (!legal_window || member[s]);
+                if (hold_grant[t]) begin
+                    assert (ctx_open_q[hold_ctx[t]] && !finished_q[hold_ctx[t]][t]);
+                    assert (unit_open_count[t] <= 2'd1);
+                    assert ((unit_open_count[t] == 2'd0) || (unit_first[t] != hold_ctx[t]));
+                    assert (hold_ctx[t] == newest_q);
+                    assert (!owed[t]);
+                    assert (!legal_window || member[t]);
                 end
-                if (legal_window && !member[s]) begin
-                    assert (!finished_q[newest_q][s]);
-                    assert (unit_open_count[s] <= 2'd1);
-                    assert ((unit_open_count[s] == 2'd0) || (unit_first[s] != newest_q));
+                if (legal_window && !member[t]) begin
+                    assert (!finished_q[newest_q][t]);
+                    assert (unit_open_count[t] <= 2'd1);
+                    assert ((unit_open_count[t] == 2'd0) || (unit_first[t] != newest_q));
                 end
-                if (stream_owe[s]) begin
-                    assert (owe_ctx[s] == newest_q);
-                    assert (ctx_open_q[newest_q] && !finished_q[newest_q][s]);
-                    assert (unit_open_count[s] == 2'd1);
-                    assert (unit_first[s] != newest_q);
-                    assert (absent_q[s]);
-                    assert ((pstate != P_WINDOW) || !member[s]);
+                if (stream_owe[t]) begin
+                    assert (owe_ctx[t] == newest_q);
+                    assert (ctx_open_q[newest_q] && !finished_q[newest_q][t]);
+                    assert (unit_open_count[t] == 2'd1);
+                    assert (unit_first[t] != newest_q);
+                    assert (absent_q[t]);
+                    assert ((pstate != P_WINDOW) || !member[t]);
                 end
             end
 
