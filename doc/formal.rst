@@ -2,8 +2,9 @@ Formal proofs
 =============
 
 We prove the FIFO, the read burst splitter and the write master of
-``stn_top``, and the frame contexts, the output FIFO and the row ring of the
-demosaic, with SymbiYosys at small sizes. Each proof is a harness module that instantiates the
+``stn_top``, the frame contexts, the output FIFO and the row ring of the
+demosaic, and the pairing, the two rings and the output FIFO of the HDR
+merge, with SymbiYosys at small sizes. Each proof is a harness module that instantiates the
 unit, drives its inputs freely under a few assumptions and checks immediate
 assertions every clock. All proofs below are complete k-induction proofs, so no
 result depends on a bound. Every harness also has cover statements, which we
@@ -16,8 +17,8 @@ undecided counts as failed. The same properties are written as concurrent
 assertions in the simulation checkers ``stn_formal_fifo_chk``,
 ``stn_formal_ar_chk`` and ``stn_formal_wr_chk`` (``dv/checkers/stn_formal_chk.sv``)
 and ``stn_dm_formal_regs_chk``, ``stn_dm_formal_fifo_chk`` and
-``stn_dm_formal_ring_chk`` (``dv/checkers/stn_dm_formal_chk.sv``), which are
-bound to the same units. In simulation the assumptions of a proof become
+``stn_dm_formal_ring_chk`` (``dv/checkers/stn_dm_formal_chk.sv``), and the
+HDR checkers of the section HDR merge, which are bound to the same units. In simulation the assumptions of a proof become
 assertions, so the tests check that the rest of the block keeps them.
 
 Results
@@ -46,8 +47,8 @@ stn_wr_pack/ppc4         P 4, MAX_WIDTH 256                       induction, 4  
 stn_wr_pack/reach        P 4                                      cover, 12     reached 0.8 s
 ======================== ======================================== ============= ======= ========
 
-ADDR_WIDTH is 32 in every proof. The whole run, the demosaic's tasks
-included, takes about 4 minutes on a loaded machine. No assertion
+ADDR_WIDTH is 32 in every proof. The whole run, the demosaic's and the HDR
+merge's tasks included, takes about 7 minutes on an idle machine. No assertion
 failed on the RTL. As a check of the harnesses we broke each unit by hand in
 a scratch copy (the FIFO's full test, pointer wrap and stored data, the read
 credit compare, the 4 KB tail test, the ``wlast`` compare, the B credit, the W
@@ -291,3 +292,164 @@ Limits of the demosaic proofs
 - Statistics, interrupts and register reads of ``stn_dm_regs`` are not proved.
 - The output cell's framing around the FIFO and the filter's use of credits
   are covered by simulation only.
+
+HDR merge
+---------
+
+The HDR proofs follow the same pattern, and their checkers are
+``stn_hdr_formal_fifo_chk`` and its neighbours in
+``dv/checkers/stn_hdr_formal_chk.sv``, bound in the HDR testbench by
+``dv/checkers/stn_hdr_formal_bind.sv``. The HDR cases therefore check each
+rule of the environments below as an assertion on the whole block, except
+the sizes, which are PAIR_WINDOW and the ring proof's fixed geometry.
+
+======================== ========================================= ============ ======= ======
+Task                     Size                                      Method, k    Result  Time
+======================== ========================================= ============ ======= ======
+stn_hdr_pair/prove       PAIR_WINDOW 0 to 7, heights 8 to 16       induction, 4 proved  4.2 s
+stn_hdr_pair/reach       same                                      cover, 30    reached 33.3 s
+stn_hdr_ring/p4          P 4, MAX_WIDTH 32, WORD_BEATS 5           induction, 2 proved  39.9 s
+stn_hdr_ring/p2          P 2, MAX_WIDTH 32, WORD_BEATS 10          induction, 2 proved  39.9 s
+stn_hdr_ring/reach_p4    P 4, MAX_WIDTH 32                         cover, 44    reached 42.2 s
+stn_credit_fifo/hdr40    DATA_W 4, DEPTH 40, one slice             induction, 2 proved  36.0 s
+======================== ========================================= ============ ======= ======
+
+Pairing
+~~~~~~~
+
+``stn_hdr_pair`` is proved with its two ``stn_hdr_pair_stream`` units on its
+own ports. PAIR_WINDOW is a free input of at most 7 that may change in any
+clock, as a register write can. The harness follows the pairs from the
+grants and closes, and each stream's open frames, rows of the newest pair
+and owed frame ends from the answers, frame end pulses and ring beats. The
+environment keeps these rules, which the ingresses, the rings and
+the output cell follow:
+
+- A frame-start request stays high until its answer and is low in the clock
+  after it.
+- A stream writes beats only into its oldest open frame, with that frame's
+  context, and a frame's last beat is also a row's last beat.
+- A context closes only when it is open and both streams have ended their
+  frames of it.
+- A loaded context holds a legal height, which changes only in the clock
+  after a grant of that context.
+- While a stream still has a frame older than the newest pair open, the
+  other stream has written at most 3 rows of the newest pair. This follows
+  from the lockstep rings (HDR merge design specification, section Row
+  flow). The older frame has at most H − 1 rows complete, so at most H − 7
+  of its rows are released, and a ring of 10 rows then leaves the other
+  stream at most 3 rows past that frame.
+
+The assertions are:
+
+- Every answer (``regs_*_sof_ack``, with ``regs_*_sof_drop`` or
+  ``regs_*_sof_skip`` or neither) comes for a pending request, never with
+  both flags. Since the request falls after its answer, each request gets
+  exactly one.
+- A request is answered within 4 clocks, not counting the clocks in which
+  the pair it waits for waits for a free context or for its partner, the
+  stream owes a padded frame, or the stream's silence count ends its frame.
+  The wait for the partner is bounded by the window below, the wait for a
+  context depends on the output and the wait for a padded frame on the
+  stream's own open frame. A silence end holds an answer for one clock. The
+  cover task reaches the bound.
+- A grant names the next context in turn, and that context is closed. At
+  most two pairs hold a context.
+- A pair leaves its window in the clock with n = PAIR_WINDOW at the latest,
+  where PAIR_WINDOW is the value of the clock before, so the window lasts at
+  most PAIR_WINDOW + 1 clocks.
+- PAIR_MISSED at an expiry is set only for a stream that is not a member of
+  the pair and whose request did not rise between the opening and the
+  expiry while the window was open. A skip answer goes only to a stream
+  that was absent from the newest legal pair while its request waited.
+- No stream is granted a frame while it owes a padded frame, and no stream
+  opens a pair while it owes one. The second needs the row limit of the
+  environment, and it is why the pairing has no wait for an opener's
+  padded frame.
+
+Induction needs the unit's state tied to the harness: the open frames and
+their contexts, the rows of the newest pair, the owed frame ends and the
+absent streams, and for each pending request whether it is decided, held in
+its stream or waiting in the forming pair, with the counted clocks each of
+these states allows. A held grant always names the newest pair, and a stream
+that owes a padded frame has exactly one open frame, of the other context,
+so the next grant waits until that frame has ended.
+
+Rings
+~~~~~
+
+The ring harness builds ``stn_hdr_ring``'s read side from the same cells: two
+``stn_ring_store`` instances with their own allocation and one
+``stn_ring_sched`` with RINGS 2 that reads both, at ROWS 10, HALF 3 and
+HDR_WORD_BEATS whole beats per word, all taken from the HDR include files.
+Pixels are one bit wide. WORD_BEATS 5 at P 4 leaves a partial word in every
+row of 8 beats, and the free width lets rows of 4 beats hold one partial
+word. ``dst_free`` is tied high and ``dst_ready`` is free, as the output
+credit is. The environment is:
+
+- Both contexts hold one legal geometry for the whole run, with heights of
+  8 to 16 rows.
+- A row has at most MAX_WIDTH/P beats.
+- Row n carries the same context in both streams, as the pairing gives
+  every pair H rows in each ring. The harness keeps the context of each
+  stream's row in every slot, and only a row's last beat counts.
+
+The assertions are, for each ring:
+
+- Released ≤ complete ≤ allocated ≤ released + 10, in the ring's own
+  CNT_W-bit counters, and the ring allocates exactly the rows it has begun.
+- Every slot the window reads, while a row streams and in the clock it
+  starts, holds a complete row that is not released and is not written.
+  No RAM is read and written in one clock, no slot is read that holds no
+  complete row, and no complete row is written before its release.
+
+and for the two rings together:
+
+- Both rings have released the same number of rows, so a slot holds the
+  same stream row in both, and every slot the window reads is complete in
+  both rings and holds rows of the same context. Since both rings are read
+  with one request, one address and one select, they read the same word of
+  the same row of the same pair.
+- Neither stream has written more than 10 rows ahead of the other.
+
+The schedule's state is tied to the counts as in the demosaic's ring proof.
+The cover task reaches a full ring that refuses a row, a stream 4 rows ahead
+of the other at a row start, a read while the other ring writes, and a
+release.
+
+In the HDR testbench the checker also asserts that each stream's rows follow
+frames of the context's height with contexts in turn, and that every window
+row has the context of its center row, so there equal contexts mean the same
+frame.
+
+Output FIFO
+~~~~~~~~~~~
+
+The HDR merge's output cell (``stn_stream_out``) keeps HDR_OUT_DEPTH (40) beats in one ``stn_credit_fifo``
+with the default MAX_ARRAY_BITS, so each entry is a single slice. The task
+hdr40 runs the harness of the demosaic's output FIFO at that depth and
+slicing, with the same environment and assertions. Free entries, filled
+entries and beats in flight add up to 40 in every clock, and no beat is
+written into a full FIFO. In the HDR testbench the checker is bound to the
+block's only credit FIFO, where ``in_reserve`` is ``ring_issue`` and
+``in_valid`` is ``merge_valid``.
+
+No assertion failed on the RTL. As a check of the harnesses we broke the
+pairing's context test at the grant and the ring store's free test in a
+scratch copy, and both changes made their proofs fail.
+
+Limits of the HDR proofs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The pairing proof runs with PAIR_WINDOW up to 7 and heights up to 16. The
+  bound on the answer does not depend on either, and the window bound is
+  stated in PAIR_WINDOW.
+- The answer bound leaves out the clocks spent waiting for a context, for
+  the stream's own open frames to end before its padding and for the
+  partner. Progress of the output and of the ingress is left to simulation.
+- The silence count, the late partner's H/2 row limit and the error bits
+  other than PAIR_MISSED are not proved.
+- The ring proof keeps one geometry and proves that both rings read the
+  same row with the same context. That the rows of a window belong to the
+  center's frame is checked in simulation only.
+- The ring data path and the window flags are not proved.

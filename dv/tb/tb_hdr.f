@@ -14,3 +14,5 @@ dv/checkers/stn_hdr_ring_chk.sv
 dv/checkers/stn_stream_out_chk.sv
 dv/checkers/stn_hdr_ring_bind.sv
 dv/checkers/stn_stream_out_bind.sv
+dv/checkers/stn_hdr_formal_chk.sv
+dv/checkers/stn_hdr_formal_bind.sv

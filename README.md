@@ -343,7 +343,7 @@ into `u_ratio.high_s1`). The synthesis tool's layout estimate is met by 740 ps o
 Before every gain and blend product got its own kept copy of its operand, the same run met the
 layout estimate by only 3 ps, on the gain ratio's fan-out to the motion unit's products. The
 HDR merge has not been laid out, and no netlist of it has been proved against its RTL; both
-follow in a later release, as do its formal proofs.
+follow in a later release.
 
 ### Tests of the three blocks
 
@@ -409,7 +409,8 @@ proof yet, so it is not part of the release.
 - Demosaic: the ring's data path (word packing, held words, window select and mirroring) is
   covered by simulation only, and the whole demosaic netlist is proved against the RTL module by
   module, not in one job.
-- HDR merge: no layout, no proof of a netlist against the RTL and no formal proof yet.
+- HDR merge: no layout and no proof of a netlist against the RTL. The formal proofs cover the
+  pairing, the rings and the output FIFO, not the motion and merge arithmetic.
   `make synth-hdr` is its only implementation run.
 - HDR merge: the line delay is not one figure. It includes the frame start wait q of 0, 2 or 4
   clocks, the beats queued behind a start beat while its pairing request is answered, which
