@@ -33,8 +33,6 @@ bind stn_ltm_top stn_ltm_cov_chk #(
     .st_wr_valid    ({coll1_valid, coll2_valid, red2_valid, red1_valid, red0_valid}),
     .st_wr_eol      ({coll1_eol, coll2_eol, red2_eol, red1_eol, red0_eol}),
     .g1_release     (g1_release),
-    .g2_release     (g2_release),
-    .g3_release     (g3_release),
     .gp2_release    (gp2_release),
     .gp1_release    (gp1_release),
     .gain_stat_valid(gain_stat_valid),

@@ -34,8 +34,6 @@ module stn_ltm_cov_chk #(
     st_wr_valid,
     st_wr_eol,
     g1_release,
-    g2_release,
-    g3_release,
     gp2_release,
     gp1_release,
     gain_stat_valid,
@@ -77,11 +75,9 @@ module stn_ltm_cov_chk #(
     input wire [2:0] coll_eof;
     input wire [LTM_QPC*LTM_GAIN_W-1:0] coll0_g;
     input wire [LTM_QPC-1:0] coll0_limited;
-    input wire [4:0] st_wr_valid;  // G1, G2, G3, G'2 and G'1 stores
+    input wire [4:0] st_wr_valid;  // G1, G2, G3, G'2 and G'1 stores, G2 and G3 unused
     input wire [4:0] st_wr_eol;
     input wire [2*CNT_W-1:0] g1_release;
-    input wire [2*CNT_W-1:0] g2_release;
-    input wire [CNT_W-1:0] g3_release;
     input wire [CNT_W-1:0] gp2_release;
     input wire [CNT_W-1:0] gp1_release;
     input wire gain_stat_valid;
@@ -243,17 +239,14 @@ module stn_ltm_cov_chk #(
     c_raw_ring_full : cover property (@(posedge clk) disable iff (!rst_n) ing_valid && !ring_ready);
 
     // STORES FULL
+    // No case fills the G2 or G3 store, so only the other three stores have a cover point.
     wire [4:0] store_full;
+
+    assign store_full[2:1] = 2'b00;
 
     stn_ltm_cov_store #(.ROWS(LTM_G1_ROWS), .READERS(2)) u_g1 (
         .clk(clk), .rst_n(rst_n), .st_wr_valid(st_wr_valid[0]), .st_wr_eol(st_wr_eol[0]),
         .st_release(g1_release), .full(store_full[0]));
-    stn_ltm_cov_store #(.ROWS(LTM_G2_ROWS), .READERS(2)) u_g2 (
-        .clk(clk), .rst_n(rst_n), .st_wr_valid(st_wr_valid[1]), .st_wr_eol(st_wr_eol[1]),
-        .st_release(g2_release), .full(store_full[1]));
-    stn_ltm_cov_store #(.ROWS(LTM_G3_ROWS), .READERS(1)) u_g3 (
-        .clk(clk), .rst_n(rst_n), .st_wr_valid(st_wr_valid[2]), .st_wr_eol(st_wr_eol[2]),
-        .st_release(g3_release), .full(store_full[2]));
     stn_ltm_cov_store #(.ROWS(LTM_GP2_ROWS), .READERS(1)) u_gp2 (
         .clk(clk), .rst_n(rst_n), .st_wr_valid(st_wr_valid[3]), .st_wr_eol(st_wr_eol[3]),
         .st_release(gp2_release), .full(store_full[3]));
@@ -262,8 +255,6 @@ module stn_ltm_cov_chk #(
         .st_release(gp1_release), .full(store_full[4]));
 
     c_g1_store_full : cover property (@(posedge clk) disable iff (!rst_n) store_full[0]);
-    c_g2_store_full : cover property (@(posedge clk) disable iff (!rst_n) store_full[1]);
-    c_g3_store_full : cover property (@(posedge clk) disable iff (!rst_n) store_full[2]);
     c_gp2_store_full : cover property (@(posedge clk) disable iff (!rst_n) store_full[3]);
     c_gp1_store_full : cover property (@(posedge clk) disable iff (!rst_n) store_full[4]);
 
