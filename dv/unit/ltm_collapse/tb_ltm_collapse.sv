@@ -775,7 +775,8 @@ module tb_ltm_collapse #(
         end
         load_vectors(path);
         $display("ltm_collapse: %0d frames from %s", nf, path);
-        repeat (5) @(negedge clk);
+        // Reset outlasts the bench's luma delay line, which has no reset of its own.
+        repeat (LTM_LUMA_LAT + 5) @(negedge clk);
         rst_n = 1'b1;
         @(negedge clk);
         fork

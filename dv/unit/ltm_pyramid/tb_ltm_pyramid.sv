@@ -206,12 +206,12 @@ module tb_ltm_pyramid #(
 
     function automatic logic [LTM_CFG_W-1:0] context_of(int f);
         logic [LTM_CFG_W-1:0] cfg = '0;
-        cfg[LTM_CFG_WIDTH_LSB+:WIDTH_W] = width_of[f];
-        cfg[LTM_CFG_HEIGHT_LSB+:HEIGHT_W] = height_of[f];
-        cfg[LTM_CFG_W00_LSB+:LTM_LUMA_WT_W] = weights_of[f][0];
-        cfg[LTM_CFG_W01_LSB+:LTM_LUMA_WT_W] = weights_of[f][1];
-        cfg[LTM_CFG_W10_LSB+:LTM_LUMA_WT_W] = weights_of[f][2];
-        cfg[LTM_CFG_W11_LSB+:LTM_LUMA_WT_W] = weights_of[f][3];
+        cfg[LTM_CFG_WIDTH_LSB+:WIDTH_W] = WIDTH_W'(width_of[f]);
+        cfg[LTM_CFG_HEIGHT_LSB+:HEIGHT_W] = HEIGHT_W'(height_of[f]);
+        cfg[LTM_CFG_W00_LSB+:LTM_LUMA_WT_W] = LTM_LUMA_WT_W'(weights_of[f][0]);
+        cfg[LTM_CFG_W01_LSB+:LTM_LUMA_WT_W] = LTM_LUMA_WT_W'(weights_of[f][1]);
+        cfg[LTM_CFG_W10_LSB+:LTM_LUMA_WT_W] = LTM_LUMA_WT_W'(weights_of[f][2]);
+        cfg[LTM_CFG_W11_LSB+:LTM_LUMA_WT_W] = LTM_LUMA_WT_W'(weights_of[f][3]);
         return cfg;
     endfunction
 
