@@ -578,7 +578,8 @@ def main():
                 if error:
                     test.status, test.detail = "FAIL", error
 
-    runnable = [t for t in tests if not t.status]
+    # Longest stimulus first, so the long cases do not start last and set the run's length
+    runnable = sorted((t for t in tests if not t.status), key=stimulus_size, reverse=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(guarded, run_test, sim, recipe, t) for t in runnable]
         for future in concurrent.futures.as_completed(futures):
@@ -597,6 +598,13 @@ def main():
         print("%d known failures" % known_failed)
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
+
+
+def stimulus_size(test):
+    if test.kind != "case" or not os.path.isdir(test.case_dir):
+        return 0
+    return sum(os.path.getsize(os.path.join(test.case_dir, name)) for name in os.listdir(test.case_dir)
+               if os.path.isfile(os.path.join(test.case_dir, name)))
 
 
 def report(test):
