@@ -341,9 +341,51 @@ and a worst slack of +326 ps.
 repair, on the reciprocal of a motion quad into its ratio cell (`u_motion.g_quad[1].u_recip.rcp`
 into `u_ratio.high_s1`). The synthesis tool's layout estimate is met by 740 ps on the same path.
 Before every gain and blend product got its own kept copy of its operand, the same run met the
-layout estimate by only 3 ps, on the gain ratio's fan-out to the motion unit's products. The
-HDR merge has not been laid out, and no netlist of it has been proved against its RTL; both
-follow in a later release.
+layout estimate by only 3 ps, on the gain ratio's fan-out to the motion unit's products. These
+`make synth-hdr` figures are of the RTL before the output stage, the table registers and the APB
+access became common cells.
+
+Layout of the HDR merge at the default build, 333 MHz (3,000 ps), slack after extraction of the
+routed layout:
+
+| Layout | Corner | Setup slack | Hold slack | Cells (without fill) | Cell area | Macros | Router DRC | Unrouted nets | Measured by |
+|---|---|---|---|---|---|---|---|---|---|
+| units (sign-off) | WC | +1,103.0 ps | +55.6 ps | 145,898 | 74,638 µm² | 20 | 0 | 0 | `make pnr-hdr` |
+| units (sign-off) | BC | +1,701.0 ps | +16.9 ps | | | | | | `make pnr-hdr` |
+
+The sign-off run was one call of `make pnr-hdr` from an empty build folder on the RTL of commit
+5143bf1, with the common output cell, table registers and APB access. It took 32 minutes on 8
+cores shared with other jobs, 13.8 of them in the layout flow, and every one of its 263 data
+ports has a minimum and a maximum delay. The synthesis inside it, with the units, the ring,
+FIFO, reciprocal and ratio cells and the merge lanes kept whole, reports 104,567 cells (21,958
+registers) and a worst slack of +516 ps. The same call ran every check below.
+
+| Sign-off check | Result | Measured by |
+|---|---|---|
+| Routed `units` netlist against its synthesized netlist | proved (18 s) | `make pnr-hdr` (pnr-lec-routed) |
+| Synthesized `units` netlist against the RTL, module by module, each at the parameters of its place | every job proved (exit 0): the 2 ring stores (19 and 8 s), the ring schedule (5 s), the credit FIFO (10 s), the 2 reciprocal and 2 ratio cells (2 to 14 s), the 4 merge lanes (7 to 16 s), stn_hdr_regs (18 s), the 2 ingresses (3 s each), stn_hdr_ring (3 s), stn_hdr_motion with its reciprocal and ratio cells as boxes (291 s), stn_hdr_merge with its lanes as boxes (3 s), the output cell (3 s) and the logic around the units (3 s) | `make pnr-hdr` (pnr-lec-rtl) |
+| hdr_smoke on the routed `units` netlist | passed | `make pnr-hdr` (pnr-gls) |
+| Control outputs known from the first cycle after reset, started from X, on the routed netlist | passed, 470 cycles checked, none unknown | `make pnr-hdr` (pnr-gls) |
+
+### Local tone mapper (stn_ltm_top)
+
+| Target | Requirement | Result | Measured by |
+|---|---|---|---|
+| `s_axis_tready` after reset and the output rate, three 3840 x 128 frames back to back with no blanking, downstream always ready | never drops, 4 px/clk | 0 cycles low, 1,474,560 pixels in 368,640 clocks with no idle clock | `make test` (ltm_throughput_target) |
+| The same at the full-rate width limit, 392-pixel rows (W/P = 98) | never drops, 4 px/clk | 0 cycles low, 82,320 pixels in 20,580 clocks with no idle clock | `make test` (ltm_full_rate_limits) |
+| Every output with T(x) = x − 4, identity remaps and open gain limits, a textured HDR scene and a full 16-bit ramp | equal to min(round(in/16), 4095) | 0 of 98,304 pixels differ | `make test` (ltm_identity_target) |
+| Error of the 12-bit output against the floating-point model, compressive T and non-identity remaps | MAE ≤ 0.5 DN, max ≤ 2 DN | MAE 0.259 DN, max 1.611 DN over 65,536 pixels | `make test` (ltm_accuracy_target) |
+| Interior texture contrast and ratio of region means, two regions 10 stops apart with ±10% texture at 4 to 16 px, T of slope 1/2, identity remaps | contrast within 15% of the input's, ratio within 10% of 2^5 | −7.3% (dark) and −9.5% (bright), ratio 31.99 | `make test` (ltm_contrast_target) |
+| Overshoot beside an 8-stop step, T of slope 1/2, remaps of slope 1/4 above one stop, against identity remaps | at most half | 954 DN against 2,412 DN, ratio 0.396 | `make test` (ltm_halo_target) |
+| Line delay in unstalled flow, from the last beat of input row r + 61 to the first beat of output row r, back-to-back frames at the full-rate width limit | 61 rows plus the specified pipeline latency | 32 clocks plus the frame start wait q = 4 on every row measured, at P = 4 (392-pixel rows) and P = 2 (64-pixel rows) | `make test` (ltm_line_delay, ltm_line_delay_ppc2) |
+
+`make synth-ltm` reports 246,347 cells (56,794 registers), 136 fakeram macros and 357,272 µm²
+for the default build, with a worst slack of +212 ps on fan-out wire loads before repair, on a
+pixel product of the gain unit (`u_gain.g_pixel[0].prod_s6`), and the synthesis tool's layout
+estimate met by 125 ps. The first run missed by 86 ps on the same products, because synthesis had
+joined the two equal copies of a quad's gain mantissa into one flop driving both pixels' products.
+The copies are now kept apart, as are the output-side luma unit's per-quad context flops. The
+tone mapper has not been laid out, and no netlist of it has been proved against its RTL.
 
 ### Tests of the three blocks
 
