@@ -135,37 +135,44 @@ Results
 -------
 
 Both layouts of the default build pass. The ``units`` layout is from the RTL
-with the split spatial filter and the registered mean SAD, and the flat
-layout from the RTL before those changes. Slack is after extraction of the
+with the common APB access and table register cells, and the flat layout
+from the RTL before the spatial filter was split. Slack is after extraction of the
 routed layout, in ps. Measured by ``make pnr`` (``PNR_LAYOUT=units``) and
 ``make pnr PNR_LAYOUT=default``, on 8 cores shared with other jobs.
 
 ======================== ============================= =============================
 Figure                   units (sign-off)              default (flat)
 ======================== ============================= =============================
-Cells, without fill      542,264                       519,477
-Hold buffers             66,471                        66,005
+Cells, without fill      536,108                       519,477
+Hold buffers             63,969                        66,005
 Macros                   57                            57
-Cell area                228,274 µm² (macros 159,152)  226,139 µm² (macros 159,152)
-Die                      490,564 µm²                   486,388 µm²
-Utilization              47.1%                         47.1%
+Cell area                227,873 µm² (macros 159,152)  226,139 µm² (macros 159,152)
+Die                      490,577 µm²                   486,388 µm²
+Utilization              47.0%                         47.1%
 Router DRC violations    0                             0
-Unrouted nets            0 of 547,697                  0 of 527,586
+Unrouted nets            0 of 543,769                  0 of 527,586
 Data ports with min and  587 of 587                    587 of 587
 max delays
-WC setup, hold slack     +639.4, +51.1                 +419.9, +52.4
-BC setup, hold slack     +1,366.0, +11.0               +1,383.0, +13.4
+WC setup, hold slack     +511.1, +51.9                 +419.9, +52.4
+BC setup, hold slack     +1,565.0, +10.4               +1,383.0, +13.4
 Failing endpoints        0                             0
-Flow time                15.6 min                      16.8 min
+Flow time                48.9 min                      16.8 min
 ======================== ============================= =============================
 
 The ``units`` layout ran once through ``make pnr`` from an empty build
-folder on the RTL with the ingress's two pairing controls (commit cf574d9),
-and the report check and every sign-off check passed in that run. The first
-call on that RTL, with a 2 µm halo, stopped in global routing: 5,153 nets
-had to cross a group of the reference band's macros over 4,048 tracks. With
-the 5 µm halo the route closed. The release layout before the ingress change
-had 521,426 cells and +400.3 and +40.8 ps at WC, +1,507.0 and +15.5 ps at BC. An earlier ``units`` layout of the same spatial filter
+folder on the RTL of commit 5143bf1, where stn_regs instances the common APB
+access and table register cells and the ingress has its pixel width
+parameter and pad mark, and the report check and every sign-off check passed
+in that run. It took 67 minutes on 8 cores shared with two other layouts
+and test runs, which is why its flow time is three times that of earlier
+runs. The worst setup path at WC and the worst hold path at BC both start at
+the reset synchronizer. The same layout on the RTL with the ingress's two
+pairing controls (commit cf574d9) had 542,264 cells and +639.4 and +51.1 ps
+at WC, +1,366.0 and +11.0 ps at BC. The first call on that RTL, with a 2 µm
+halo, stopped in global routing: 5,153 nets had to cross a group of the
+reference band's macros over 4,048 tracks. With the 5 µm halo the route
+closed. The release layout before the ingress change had 521,426 cells and
++400.3 and +40.8 ps at WC, +1,507.0 and +15.5 ps at BC. An earlier ``units`` layout of the same spatial filter
 split, before the ingress took its geometry port, gave +359.9 and +49.4 ps at
 WC and +1,370.0 and +11.5 ps at BC.
 

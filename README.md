@@ -242,26 +242,27 @@ the routed layout:
 
 | Layout | Corner | Setup slack | Hold slack | Cells (without fill) | Cell area | Macros | Router DRC | Unrouted nets | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| units (sign-off) | WC | +639.4 ps | +51.1 ps | 542,264 | 228,274 µm² | 57 | 0 | 0 | `make pnr` |
-| units (sign-off) | BC | +1,366.0 ps | +11.0 ps | | | | | | `make pnr` |
+| units (sign-off) | WC | +511.1 ps | +51.9 ps | 536,108 | 227,873 µm² | 57 | 0 | 0 | `make pnr` |
+| units (sign-off) | BC | +1,565.0 ps | +10.4 ps | | | | | | `make pnr` |
 | default (flat), earlier RTL | WC | +419.9 ps | +52.4 ps | 519,477 | 226,139 µm² | 57 | 0 | 0 | `make pnr PNR_LAYOUT=default` |
 | default (flat), earlier RTL | BC | +1,383.0 ps | +13.4 ps | | | | | | `make pnr PNR_LAYOUT=default` |
 
 `units` is the sign-off layout, and the flat `default` layout is kept for comparison only: it ran
 on the RTL before the spatial filter was split and was not repeated. The sign-off run was one call
-of `make pnr` from an empty build folder on the RTL of commit cf574d9, where the shared ingress
-got the two pairing controls of the HDR merge, tied low in `stn_top` (its sources are unchanged
-since). It took 25 minutes on 8 cores, 15.6 of them in the layout flow, and every one of its 587
-data ports has a minimum and a maximum delay. The same call ran every check below. A first call
-on this RTL with the earlier macro halo of 2 µm stopped in global routing, short of tracks across
-the reference band's macros, and the halo is now 5 µm for `stn_top`. The release layout before
-the ingress change (commit fdd1a7d) had +400.3 ps and +40.8 ps at WC and +1,507.0 ps and +15.5 ps
-at BC, on 521,426 cells.
+of `make pnr` from an empty build folder on the RTL of commit 5143bf1, where stn_regs takes the
+common APB access and table register cells and the shared ingress its pixel width parameter and
+pad mark, unused in `stn_top`. It took 67 minutes on 8 cores shared with two other layouts and
+test runs, 48.9 of them in the layout flow, and every one of its 587 data ports has a minimum and
+a maximum delay. The same call ran every check below. The run before the common cells, on the
+RTL of commit cf574d9 with the ingress's pairing controls, had +639.4 and +51.1 ps at WC and
++1,366.0 and +11.0 ps at BC on 542,264 cells, and the release layout before the ingress change
+(commit fdd1a7d) had +400.3 and +40.8 ps at WC and +1,507.0 and +15.5 ps at BC on 521,426
+cells.
 
 | Sign-off check | Result | Measured by |
 |---|---|---|
-| Routed `units` netlist against its synthesized netlist | proved (24 s) | `make pnr` (pnr-lec-routed) |
-| Synthesized `units` netlist against the RTL, module by module | every job proved (exit 0): the 25 variants of the spatial filter's tap (2 to 8 s each), its normalization (6 s), its lane with taps and normalization as boxes (14 s), stn_snr with its lanes as boxes (7 s), the 4 lane variants of stn_tnr (21 to 22 s) and stn_tnr with its lanes as boxes (4 s), stn_regs (11 s), stn_ingress (2 s), stn_band (48 s), stn_me (30 s), stn_wr (14 s), stn_refrd (2 s) and the logic around the units (1 s) | `make pnr` (pnr-lec-rtl) |
+| Routed `units` netlist against its synthesized netlist | proved (35 s) | `make pnr` (pnr-lec-routed) |
+| Synthesized `units` netlist against the RTL, module by module | every job proved (exit 0): the 25 variants of the spatial filter's tap (2 to 28 s each), its normalization (12 s), its lane with taps and normalization as boxes (23 s), stn_snr with its lanes as boxes (8 s), the 4 lane variants of stn_tnr (24 to 31 s) and stn_tnr with its lanes as boxes (4 s), stn_regs (17 s), stn_ingress (2 s), stn_band (62 s), stn_me (37 s), stn_wr (20 s), stn_refrd (3 s) and the logic around the units (1 s) | `make pnr` (pnr-lec-rtl) |
 | smoke_small on the routed `units` netlist | passed | `make pnr` (pnr-gls) |
 | Control outputs known from the first cycle after reset, started from X, on the routed netlist | passed, 2,349 cycles checked, none unknown | `make pnr` (pnr-gls) |
 | smoke_small and the X-start check on the flat netlist of `make synth`, release RTL before the ingress change | passed, 2,349 cycles checked, none unknown | `make gls`, `make xstart` |
@@ -277,9 +278,9 @@ worst endpoints. The estimate varies from run to run (between 11 and 318 ps over
 runs of this release), because the tool builds adders only as fast as the clock needs. These
 `make synth` figures are of the release RTL before the ingress change. The synthesis inside
 `make pnr` on the current RTL, with the units and the spatial filter's pieces kept whole, reports
-387,436 cells (82,309 registers) and a worst slack of +345 ps, on the write address of stn_wr's
-packer, with the layout estimate met by 749 ps. The spatial filter is most of the area (157
-multipliers per pixel, 628 per clock).
+387,463 cells (82,310 registers) and a worst slack of +371 ps, on a tap of the spatial filter,
+with the layout estimate met by 749 ps. The spatial filter is most of the area (157 multipliers
+per pixel, 628 per clock).
 
 ### Demosaic (stn_dm_top)
 
