@@ -409,11 +409,12 @@ took 16 minutes 4 seconds on 8 cores from a clean clone.
 
 ## Release status
 
-Release 1.0 of `stn_top` is declared. The shared ingress has since taken the two pairing controls
-of the HDR merge, tied low in `stn_top`, and the sign-off call of `make pnr` above ran again on
-that RTL: layout, routing, timing at both corners, port delays, the proof of the routed netlist
-against its synthesized netlist, the module-by-module proof of that netlist against the RTL, the
-gate-level test and the X-start check all pass, and its tests pass in `make test`.
+Release 1.0 of `stn_top` is declared. Since then its register file has taken the common APB
+access and table register cells, and the shared ingress the HDR merge's pairing controls, a pixel
+width parameter and a pad mark, unused in `stn_top`. The sign-off call of `make pnr` above ran
+again on that RTL: layout, routing, timing at both corners, port delays, the proof of the routed
+netlist against its synthesized netlist, the module-by-module proof of that netlist against the
+RTL, the gate-level test and the X-start check all pass, and its tests pass in `make test`.
 
 Release 1.0 of the demosaic `stn_dm_top` is declared. Its row rings pack whole beats into RAM
 words (62 macros, every ring at least 60% used), its output FIFO is one cell, the saturated-edge
@@ -423,9 +424,18 @@ sign-off call of `make pnr-dm` above the layout, both corners, port delays, ever
 gate-level test and the X-start check pass. Every feature of its plan is built, and no known
 issue below is a data corruption or a hang.
 
-The HDR merge `stn_hdr_top` is complete in RTL and meets its targets in simulation, with its 30
-mutant rows caught or proved equivalent. It has no layout, netlist equivalence proof or formal
-proof yet, so it is not part of the release.
+Release 1.0 of the HDR merge `stn_hdr_top` is declared. Its output stage, table registers and
+APB access are the common cells, it meets every target in simulation, including 42 pairs back to
+back with lost frames and row errors at three seeds, its pairing, lockstep rings and output FIFO
+are proved by `make formal`, its 30 mutant rows are each caught by a test or proved equivalent,
+and in the one sign-off call of `make pnr-hdr` above the layout, both corners, port delays,
+every proof, the gate-level test and the X-start check pass. Every feature of its plan is built,
+and no known issue below is a data corruption or a hang.
+
+The local tone mapper `stn_ltm_top` is complete in RTL on the common cells and meets every
+target of its plan in simulation, with 100% line and branch coverage of its units, and
+`make synth-ltm` meets 333 MHz. It has no layout, netlist equivalence proof or formal proof yet,
+so it is not part of the release.
 
 ## Known issues
 
@@ -452,9 +462,12 @@ proof yet, so it is not part of the release.
 - Demosaic: the ring's data path (word packing, held words, window select and mirroring) is
   covered by simulation only, and the whole demosaic netlist is proved against the RTL module by
   module, not in one job.
-- HDR merge: no layout and no proof of a netlist against the RTL. The formal proofs cover the
-  pairing, the rings and the output FIFO, not the motion and merge arithmetic.
-  `make synth-hdr` is its only implementation run.
+- HDR merge: the formal proofs cover the pairing, the rings and the output FIFO, not the motion
+  and merge arithmetic. The ring proof shows both rings read the same row number with the same
+  context, and that every row of a window belongs to the center row's frame is checked in
+  simulation only. The pairing proof assumes that while one stream has an older frame open the
+  other has written at most 3 rows of the newest pair, which follows from the lockstep rings and
+  is asserted in the HDR testbench but not proved (formal notes, HDR merge).
 - HDR merge: the line delay is not one figure. It includes the frame start wait q of 0, 2 or 4
   clocks, the beats queued behind a start beat while its pairing request is answered, which
   depends on whether the stream opens or joins the pair and on the idle clocks after its start
@@ -468,5 +481,33 @@ proof yet, so it is not part of the release.
   hdr_random_pairs_b2b keeps its skews 56 clocks clear of the window end and its short rows within
   12 beats of W/P.
 - HDR merge: the equivalence tool gave no answer on mutants M61 and M62 of stn_hdr_motion after
-  1,549 s, so both are proved equivalent by Yosys's equivalence passes instead
-  (`dv/mutants/equiv/stn_hdr_motion_equiv.sh`).
+  1,549 s and on M77 after 600 s, and on M81 it reported a difference at a port the row cannot
+  reach, which comes from the power-up value of a register without reset. These four are proved
+  equivalent by Yosys's equivalence passes instead (`dv/mutants/equiv/stn_hdr_motion_equiv.sh`).
+- The equivalence tool's reading of stn_ingress reports one constant x in the reference, which the
+  proof treats as free, so the netlist's value in its place is not checked. The source of the x
+  was not found.
+- The common ring store and schedule do not build when a whole row fits in one RAM word (for
+  example MAX_WIDTH 16 at P = 4). No shipped build of any block has such rows.
+- The elaboration check warns that a table read can pass the end of its array in
+  `stn_lut_interp` at 33 and 17 knots (the tone mapper's tables, whose index is limited before
+  the read) and in `stn_ram_sp` at the tone mapper's MAX_WIDTH 256 build. It passes, and the
+  warnings were not removed.
+- Tone mapper: no layout, no proof of a netlist against the RTL and no formal proof yet.
+  `make synth-ltm` is its only implementation run.
+- Tone mapper: the accuracy target holds with up to 1.87 DN over four seeds of its scene, but
+  the 12 fraction bits of G' and g leave little room. With small details boosted twice by the
+  remaps the floating-point models give a maximum of 2.26 to 2.30 DN near full scale, where one
+  LSB of g is about 0.7 DN. No case runs that setting.
+- Tone mapper: the halo target is one figure over both sides of the step (0.396). Taken side by
+  side, the dark side's undershoot is 0.522 of that with identity remaps, and the result depends
+  on the remap's slope.
+- Tone mapper: no case fills the G2 or G3 store, so their cover points were dropped. Whether
+  they can fill was not worked out; their sizes are the design specification's (Level stores).
+- Tone mapper: its 16 mutant rows landed on the collapse, gain, luma and reduce units only, so no
+  row tests the level stores, the raw ring or the register files. M98 (a reset value of
+  stn_ltm_collapse0 that the first row start always overwrites) is waived, with its reason in
+  `dv/mutants/waivers.tsv`, after its proof gave no answer in 1,688 s.
+- Tone mapper: the line delay includes the frame start wait q = max(4 − g, 0) clocks, g being the
+  source's idle clocks after the frame's start beat, as in the HDR merge (design specification,
+  Line delay).
