@@ -494,9 +494,9 @@ power-up value of hold_meta (a register without reset).
 Not verified
 ------------
 
-- No layout and no proof of a netlist against the RTL of the HDR merge. The
-  formal proofs cover the pairing, the rings and the output FIFO only (Formal
-  proofs, section HDR merge).
+- The formal proofs cover the pairing, the rings and the output FIFO only
+  (Formal proofs, section HDR merge). The motion and merge arithmetic is
+  checked by simulation against the bit-exact model.
 - The two streams' shot noise is drawn independently in the sensor model,
   where a dual-gain sensor shares it.
 - Ring holds are known to the case builder only within a range, so

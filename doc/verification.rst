@@ -792,8 +792,8 @@ annotated copy of the sources. Builds go to ``build/cov/``.
 - A failed run adds nothing.
 
 Files are measured in groups. A file that only one block's file list names
-(``rtl/stn_top.f``, ``rtl/stn_dm_top.f`` or ``rtl/stn_hdr_top.f``) belongs to
-that block, and a file that two or more lists name (the ingress, the ring and
+(``rtl/stn_top.f``, ``rtl/stn_dm_top.f``, ``rtl/stn_hdr_top.f`` or
+``rtl/stn_ltm_top.f``) belongs to that block, and a file that two or more lists name (the ingress, the ring and
 FIFO cells and the arithmetic cells) to the common group, which is measured
 once over every test that builds it. The run fails when a test fails, when a
 group is below 90 % of its lines or branches, when an exclusion is stale or
