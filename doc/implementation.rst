@@ -269,43 +269,46 @@ Demosaic results
 ----------------
 
 The layout passes at both corners. It ran once through ``make pnr-dm`` from
-an empty build folder on the RTL of commit 4bc4282, and the report check and
-every sign-off check passed in that call, which took 31.6 minutes on 8 cores
-shared with other jobs. Slack is after extraction of the routed layout, in ps.
+an empty build folder on the RTL of commit 3c80464, after the output stage,
+the APB access and the table registers became common cells, and the report
+check and every sign-off check passed in that call, which took 57 minutes on
+8 cores shared with two other layouts and test runs. Slack is after
+extraction of the routed layout, in ps.
 
 ========================= ==================================================
 Figure                    units (sign-off)
 ========================= ==================================================
-Cells before layout       477,873 (103,126 registers)
-Cells, without fill       632,603
-Hold buffers              69,773 (61,206 after the clock tree, 8,567 after
+Cells before layout       478,034 (103,127 registers)
+Cells, without fill       632,018
+Hold buffers              69,271 (60,073 after the clock tree, 9,198 after
                           global routing)
 Macros                    62
-Cell area                 257,918 µm² (macros 173,166)
-Die                       555,290 µm²
+Cell area                 257,890 µm² (macros 173,166)
+Die                       555,281 µm²
 Utilization               47.0%
 Router DRC violations     0
-Unrouted nets             0 of 670,512
+Unrouted nets             0 of 669,213
 Data ports with min and   291 of 291
 max delays
-WC setup, hold slack      +719.1, +46.7
-BC setup, hold slack      +1,599.0, +14.9
+WC setup, hold slack      +788.5, +36.0
+BC setup, hold slack      +1,598.0, +12.6
 Failing endpoints         0
-Flow time                 19.3 min
+Flow time                 36.7 min
 ========================= ==================================================
 
-The worst setup path at WC starts at the APB address input (``paddr[6]``
-into the chroma noise table of stn_dm_regs), and the worst hold path at BC
-is the chroma ring's registered write data into a macro's ``wd_in``.
+The worst setup path at WC and the worst hold path at BC both start at the
+reset synchronizer, into the chroma ring's schedule and the ingress's input
+buffer. The run before the common cells, on the RTL of commit 4bc4282, had
+632,603 cells and +719.1 and +46.7 ps at WC, +1,599.0 and +14.9 ps at BC.
 
 ====================== =====================================================
 Sign-off check         Result
 ====================== =====================================================
-Routed netlist         proved equal to the synthesized netlist in 29 s
+Routed netlist         proved equal to the synthesized netlist in 30 s
 Synthesized netlist    every job against the RTL proved (exit 0), the
                        longest the chroma pixel with its taps and
-                       normalizations as boxes (141 s), then stn_dm_chroma
-                       (30 s) and stn_dm_rb (17 s), every other job in 6 s
+                       normalizations as boxes (208 s), then stn_dm_chroma
+                       (64 s) and stn_dm_rb (25 s), every other job in 9 s
                        or less
 Gate level             dm_smoke passed on the routed netlist
 X start                passed on the routed netlist, 526 cycles checked,

@@ -301,18 +301,20 @@ routed layout:
 
 | Layout | Corner | Setup slack | Hold slack | Cells (without fill) | Cell area | Macros | Router DRC | Unrouted nets | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| units (sign-off) | WC | +719.1 ps | +46.7 ps | 632,603 | 257,918 µm² | 62 | 0 | 0 | `make pnr-dm` |
-| units (sign-off) | BC | +1,599.0 ps | +14.9 ps | | | | | | `make pnr-dm` |
+| units (sign-off) | WC | +788.5 ps | +36.0 ps | 632,018 | 257,890 µm² | 62 | 0 | 0 | `make pnr-dm` |
+| units (sign-off) | BC | +1,598.0 ps | +12.6 ps | | | | | | `make pnr-dm` |
 
 The sign-off run was one call of `make pnr-dm` from an empty build folder on the RTL of commit
-4bc4282, with the packed row rings. It took 31.6 minutes on 8 cores shared with other jobs, 19.3
-of them in the layout flow, and every one of its 291 data ports has a minimum and a maximum delay.
-The same call ran every check below.
+3c80464, with the common output cell, APB access and table registers. It took 57 minutes on 8
+cores shared with other layouts and test runs, 36.7 of them in the layout flow, and every one of
+its 291 data ports has a minimum and a maximum delay. The same call ran every check below. The
+run before the common cells, on the RTL of commit 4bc4282, had +719.1 and +46.7 ps at WC and
++1,599.0 and +14.9 ps at BC on 632,603 cells.
 
 | Sign-off check | Result | Measured by |
 |---|---|---|
-| Routed `units` netlist against its synthesized netlist | proved (29 s) | `make pnr-dm` (pnr-lec-routed) |
-| Synthesized `units` netlist against the RTL, module by module, each at the parameters of its place | every job proved (exit 0): the 3 ring stores (1 to 5 s), the 3 ring schedules (1 s each), the credit FIFO (5 s), the 25 variants of the chroma tap (2 to 3 s each), the 2 of its normalization (2 and 3 s), the chroma pixel with taps and normalizations as boxes (141 s), stn_dm_regs (6 s), stn_ingress (2 s), the 3 rings with their stores and schedules as boxes (1 s each), stn_dm_green (5 s), stn_dm_rb (17 s), stn_dm_chroma with its pixels as boxes (30 s), stn_dm_out with its FIFO as a box (1 s) and the logic around the units (1 s) | `make pnr-dm` (pnr-lec-rtl) |
+| Routed `units` netlist against its synthesized netlist | proved (30 s) | `make pnr-dm` (pnr-lec-routed) |
+| Synthesized `units` netlist against the RTL, module by module, each at the parameters of its place | every job proved (exit 0): the 3 ring stores (1 to 6 s), the 3 ring schedules (1 s each), the credit FIFO (5 s), the 25 variants of the chroma tap (2 to 4 s each), the 2 of its normalization (2 and 5 s), the chroma pixel with taps and normalizations as boxes (208 s), stn_dm_regs (9 s), stn_ingress (4 s), the 3 rings with their stores and schedules as boxes (2 to 3 s), stn_dm_green (8 s), stn_dm_rb (25 s), stn_dm_chroma with its pixels as boxes (64 s), the output cell with its FIFO as a box (2 s) and the logic around the units (2 s) | `make pnr-dm` (pnr-lec-rtl) |
 | dm_smoke on the routed `units` netlist | passed | `make pnr-dm` (pnr-gls) |
 | Control outputs known from the first cycle after reset, started from X, on the routed netlist | passed, 526 cycles checked, none unknown | `make pnr-dm` (pnr-gls) |
 
@@ -322,7 +324,7 @@ normalization of a chroma filter pixel (`u_cb_norm.mag_s19` into `u_cb_norm.hi_t
 synthesis tool's layout estimate is met by 634 ps. The row rings take 170,617 µm² of macros.
 Before the rings packed whole beats into 256-bit words, the same run gave 442,879 cells (98,936
 registers), 96 macros and 335,403 µm², of which 264,181 µm² were macros, and +396 ps. The
-synthesis inside `make pnr-dm`, with the units and their pieces kept whole, reports 477,873 cells
+synthesis inside `make pnr-dm`, with the units and their pieces kept whole, reports 478,034 cells
 and a worst slack of +326 ps.
 
 ### HDR merge (stn_hdr_top)
@@ -416,8 +418,10 @@ again on that RTL: layout, routing, timing at both corners, port delays, the pro
 netlist against its synthesized netlist, the module-by-module proof of that netlist against the
 RTL, the gate-level test and the X-start check all pass, and its tests pass in `make test`.
 
-Release 1.0 of the demosaic `stn_dm_top` is declared. Its row rings pack whole beats into RAM
-words (62 macros, every ring at least 60% used), its output FIFO is one cell, the saturated-edge
+Release 1.0 of the demosaic `stn_dm_top` is declared. Its output stage, APB access and table
+registers have since become common cells, and the sign-off call of `make pnr-dm` above ran again
+on that RTL. Its row rings pack whole beats into RAM words (62 macros, every ring at least 60%
+used), its output FIFO is one cell, the saturated-edge
 case meets the CPSNR target, its context handling, credit FIFO and ring ownership are proved by
 `make formal`, its 30 mutant rows are each caught by a test or proved equivalent, and in the one
 sign-off call of `make pnr-dm` above the layout, both corners, port delays, every proof, the
