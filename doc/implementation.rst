@@ -160,7 +160,7 @@ Flow time                48.9 min                      16.8 min
 ======================== ============================= =============================
 
 The ``units`` layout ran once through ``make pnr`` from an empty build
-folder on the RTL of commit 5143bf1, where stn_regs instances the common APB
+folder on the RTL of commit 945d13d, where stn_regs instances the common APB
 access and table register cells and the ingress has its pixel width
 parameter and pad mark, and the report check and every sign-off check passed
 in that run. It took 67 minutes on 8 cores shared with two other layouts

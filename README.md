@@ -249,7 +249,7 @@ the routed layout:
 
 `units` is the sign-off layout, and the flat `default` layout is kept for comparison only: it ran
 on the RTL before the spatial filter was split and was not repeated. The sign-off run was one call
-of `make pnr` from an empty build folder on the RTL of commit 5143bf1, where stn_regs takes the
+of `make pnr` from an empty build folder on the RTL of commit 945d13d, where stn_regs takes the
 common APB access and table register cells and the shared ingress its pixel width parameter and
 pad mark, unused in `stn_top`. It took 67 minutes on 8 cores shared with two other layouts and
 test runs, 48.9 of them in the layout flow, and every one of its 587 data ports has a minimum and
