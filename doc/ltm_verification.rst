@@ -147,7 +147,11 @@ that the low clamp of G' is reached in each collapse level, which no other
 case reaches.
 
 The cover points are cover properties of stn_ltm_cov_chk, which sees only the
-top's wiring between units. Every one must be hit in the run.
+top's wiring between units, and the bins of its covergroup frame_cg, sampled
+at each frame's first G0 sample: the frame's context, whether its width is
+at the full-rate limit or above, and their cross. Every one must be hit in
+the run, and the coverage script counts covergroup bins as it counts cover
+properties.
 
 ================================ ==================================================================
 Cover point                      Condition
@@ -175,9 +179,11 @@ output stalled for many rows, so neither has a cover point. Whether the two
 can fill at all is not known.
 
 In the last full run the tone mapper's group reached every one of its 1440
-lines and 576 branches, and the 50 cover points of stn_ltm_cov_chk were all
-hit. The pyramid and collapse unit tests did not run on Verilator in that
-run, so these figures come from the top-level cases alone.
+lines and 576 branches, and the 50 cover properties of stn_ltm_cov_chk were
+all hit. The pyramid and collapse unit tests did not run on Verilator in that
+run, so these figures come from the top-level cases alone. Both unit benches
+have since been fixed to run on Verilator, and the covergroup was added
+after that run.
 
 ========== ================== ================
 Group      Lines              Branches

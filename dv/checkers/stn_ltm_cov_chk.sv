@@ -258,6 +258,20 @@ module stn_ltm_cov_chk #(
     c_gp2_store_full : cover property (@(posedge clk) disable iff (!rst_n) store_full[3]);
     c_gp1_store_full : cover property (@(posedge clk) disable iff (!rst_n) store_full[4]);
 
+    // FRAME CLASSES
+    // Sampled once a frame, at its first G0 sample: the frame's context and whether its rows
+    // are wide enough for the full rate.
+    wire g0_start = g0_valid && g0_sof;
+    wire g0_full_rate = (2 * width_of(g0_ctx, 0)) / PIXELS_PER_CLOCK >= LTM_MIN_FULL_BEATS;
+
+    covergroup frame_cg @(posedge clk iff (rst_n && g0_start));
+        cp_ctx: coverpoint g0_ctx;
+        cp_rate: coverpoint g0_full_rate;
+        cx_ctx_rate: cross cp_ctx, cp_rate;
+    endgroup
+
+    frame_cg frame_cov = new();
+
 endmodule
 
 // Full flag of a level store, from the rows its write and release ports count.

@@ -118,8 +118,10 @@ def read_points(path):
             if not match:
                 continue
             fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
-            if fields.get("t") == "user":
-                covers["%s:%s %s" % (fields["f"], fields["l"], fields.get("o", ""))] += int(match.group(2))
+            # Cover properties and covergroup bins of the checkers, each of which must be hit
+            if fields.get("t") in ("user", "covergroup"):
+                label = fields.get("o") or fields.get("h", "")
+                covers["%s:%s %s" % (fields["f"], fields["l"], label)] += int(match.group(2))
             if not fields.get("f", "").startswith("rtl/"):
                 continue
             key = (fields["f"], int(fields["l"]), int(fields.get("n", 0)), fields["t"], fields.get("o", ""))
