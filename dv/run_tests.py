@@ -578,8 +578,8 @@ def main():
                 if error:
                     test.status, test.detail = "FAIL", error
 
-    # Longest stimulus first, so the long cases do not start last and set the run's length
-    runnable = sorted((t for t in tests if not t.status), key=stimulus_size, reverse=True)
+    # Costliest cases first, so a long case does not start last and set the length of the run
+    runnable = sorted((t for t in tests if not t.status), key=case_cost, reverse=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(guarded, run_test, sim, recipe, t) for t in runnable]
         for future in concurrent.futures.as_completed(futures):
@@ -600,11 +600,14 @@ def main():
     return 1 if failed else 0
 
 
-def stimulus_size(test):
+def case_cost(test):
     if test.kind != "case" or not os.path.isdir(test.case_dir):
         return 0
-    return sum(os.path.getsize(os.path.join(test.case_dir, name)) for name in os.listdir(test.case_dir)
+    size = sum(os.path.getsize(os.path.join(test.case_dir, name)) for name in os.listdir(test.case_dir)
                if os.path.isfile(os.path.join(test.case_dir, name)))
+    # A sink that stalls in long runs holds the case for many clocks a beat
+    stall_run = int(test.plusargs.get("sink_stall_run", 0)) if test.plusargs.get("sink_stall_pct") else 0
+    return size * (1 + stall_run // 4)
 
 
 def report(test):
