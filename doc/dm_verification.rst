@@ -297,8 +297,9 @@ unit/dm_color   300 rows each for stn_dm_green and           dm_color_vectors.py
                 stn_dm_rb: random, extremes, flat, edges,
                 stripes, mosaicked color scenes
 unit/dm_chroma  60 frames of chroma windows through          dm_chroma_vectors.py P 4, P 2
-                stn_dm_chroma and stn_stream_out, six context
-                styles, credit pauses around row ends
+                stn_dm_chroma and stn_stream_out, six
+                context styles, credit pauses around row
+                ends
 =============== ============================================ ==================== ==========================
 
 All 13 builds passed when run for these notes (129,296 to 498,080 checks per
