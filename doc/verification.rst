@@ -818,22 +818,25 @@ at ``-O0``.
 ``--commit REV`` measures a commit exported to ``build/cov/src`` instead of
 the working tree, and ``--report-only`` redoes the merge and the summary.
 
-Results of ``make coverage`` on commit d701549, with all 167 runs of the
-three blocks passing:
+Results of ``make coverage`` in the clean-clone run of ``.ci/run`` on commit
+26e4778, with all 232 runs of the four blocks passing and all 169 cover
+properties and covergroup bins of the checkers hit:
 
-=========== ================== ================
-Group       Lines              Branches
-=========== ================== ================
-stn_top     1509/1513 (99.7 %) 622/626 (99.4 %)
-demosaic    460/460 (100 %)    196/196 (100 %)
-HDR merge   582/588 (99.0 %)   231/233 (99.1 %)
-common      729/729 (100 %)    365/368 (99.2 %)
-=========== ================== ================
+=========== ==================== ================
+Group       Lines                Branches
+=========== ==================== ================
+stn_top     1502/1506 (99.7 %)   619/623 (99.4 %)
+demosaic    453/453 (100 %)      193/193 (100 %)
+HDR merge   569/569 (100 %)      220/220 (100 %)
+tone mapper 1440/1440 (100 %)    576/576 (100 %)
+common      751/751 (100 %)      381/381 (100 %)
+=========== ==================== ================
 
-Counted as before the groups, with its shared files and over its own tests
-only, stn_top reaches 1960/1964 lines (99.8 %) and 881/888 branches
-(99.2 %); the ingress has grown by its two pairing controls. Five exclusions
-fall in stn_top's own files and the reciprocal table's in the common group.
+On commit d701549, counted as before the groups, with its shared files and
+over its own tests only, stn_top reached 1960/1964 lines (99.8 %) and
+881/888 branches (99.2 %). Five exclusions fall in stn_top's own files, the
+reciprocal table's in the common group and two in the tone mapper's log2
+and exp2 tables.
 
 Two ingress branches that no test reached are closed. A cycle without a beat
 while a long line is discarded is reached by the last frame of

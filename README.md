@@ -390,24 +390,26 @@ joined the two equal copies of a quad's gain mantissa into one flop driving both
 The copies are now kept apart, as are the output-side luma unit's per-quad context flops. The
 tone mapper has not been laid out, and no netlist of it has been proved against its RTL.
 
-### Tests of the three blocks
+### Tests of the four blocks
 
-`make test` runs the three model self-tests (203, 97 and 135 checks), then 182 tests: 42
-top-level scenarios and build variants of `stn_top` and 15 runs of its unit testbenches, 32
+`make test` runs the four model self-tests (203, 97, 135 and 159 checks), then 232 tests: 42
+top-level scenarios and build variants of `stn_top` and 15 runs of its unit testbenches, 33
 top-level scenarios, targets and build variants of the demosaic and 19 runs of its unit
-testbenches, 64 top-level scenarios, targets and build variants of the HDR merge and 2 runs of
-its unit testbench, 4 runs of the interpolation cell's testbench and 4 of the shared ingress's
-testbench. `make coverage` measures,
-over the same tests, each block's own RTL and the common cells that two or more blocks build:
-`stn_top` 99.7% of lines (1,502 of 1,506) and 99.4% of branches (619 of 623), the demosaic 100%
-(453 lines, 193 branches), the HDR merge 100% (569 lines, 220 branches) and the common cells
-100% of lines (745) and 99.7% of branches (375 of 376), with six exclusions, each with its
-reason in `dv/coverage/exclusions.txt`, and every one of the 94 cover properties of the checkers
-is hit. `make formal` passes 29 tasks (21 proofs by k-induction, 8 cover checks). `make mutants` runs 90 deliberate faults: of the 30 rows of
-`stn_top`, 22 are caught by a test, 7 are proved equivalent and one is waived (M30, the reason is
-in `dv/mutants/waivers.tsv`); of the 30 rows of the demosaic, 26 are caught and 4 are proved
-equivalent; of the 30 rows of the HDR merge, 24 are caught and 6 are proved equivalent. `.ci/run`
-took 16 minutes 4 seconds on 8 cores from a clean clone.
+testbenches, 73 top-level scenarios, targets and build variants of the HDR merge (8 of them
+seeded reruns) and 2 runs of its unit testbench, 36 of the tone mapper and 4 runs of its unit
+testbenches, and 4 runs each of the testbenches of the table interpolation cell and the shared
+ingress. `make coverage` measures, over the same tests, each block's own RTL and the common cells
+that two or more blocks build: `stn_top` 99.7% of lines (1,502 of 1,506) and 99.4% of branches
+(619 of 623), the demosaic 100% (453 lines, 193 branches), the HDR merge 100% (569 lines, 220
+branches), the tone mapper 100% (1,440 lines, 576 branches) and the common cells 100% (751 lines,
+381 branches), with eight exclusions, each with its reason in `dv/coverage/exclusions.txt`, and
+every cover property and covergroup bin of the checkers (169 in all) is hit. `make formal`
+passes 35 tasks (25 proofs by k-induction, 10 cover checks). `make mutants` runs 106 deliberate
+faults: of the 30 rows of `stn_top`, 22 are caught by a test, 7 are proved equivalent and one is
+waived (M30); of the 30 rows of the demosaic, 26 are caught and 4 are proved equivalent; of the
+30 rows of the HDR merge, 24 are caught and 6 are proved equivalent; of the 16 rows of the tone
+mapper, 13 are caught, 2 are proved equivalent and one is waived (M98). The reasons of both
+waivers are in `dv/mutants/waivers.tsv`. CITIME
 
 ## Release status
 
