@@ -409,7 +409,8 @@ faults: of the 30 rows of `stn_top`, 22 are caught by a test, 7 are proved equiv
 waived (M30); of the 30 rows of the demosaic, 26 are caught and 4 are proved equivalent; of the
 30 rows of the HDR merge, 24 are caught and 6 are proved equivalent; of the 16 rows of the tone
 mapper, 13 are caught, 2 are proved equivalent and one is waived (M98). The reasons of both
-waivers are in `dv/mutants/waivers.tsv`. CITIME
+waivers are in `dv/mutants/waivers.tsv`. `.ci/run` took 30 minutes 41 seconds on 8 cores from a clean
+clone, with all of the above passing.
 
 ## Release status
 
@@ -499,6 +500,8 @@ so it is not part of the release.
   `stn_lut_interp` at 33 and 17 knots (the tone mapper's tables, whose index is limited before
   the read) and in `stn_ram_sp` at the tone mapper's MAX_WIDTH 256 build. It passes, and the
   warnings were not removed.
+- `.ci/run` takes 30 minutes 41 seconds on 8 cores, just over the half hour it aims at. The
+  coverage run of ltm_long_stalls alone takes about 13 minutes, although it starts first.
 - Tone mapper: no layout, no proof of a netlist against the RTL and no formal proof yet.
   `make synth-ltm` is its only implementation run.
 - Tone mapper: the accuracy target holds with up to 1.87 DN over four seeds of its scene, but
