@@ -56,8 +56,8 @@ Start of frame
    HEIGHT, PHASE or either base address differs from the last legal frame)
    also raises ``regs_spec_stop``, lets one cycle pass so that a row started
    in the cycle before is seen, and waits until both contexts are closed and
-   ``rd_busy`` is low. It then pulses ``regs_flush``, and the frame is granted
-   in the next cycle with REF_PRESENT clear.
+   ``rd_busy`` and ``ref_busy`` are low. It then pulses ``regs_flush``, and the
+   frame is granted in the next cycle with REF_PRESENT clear.
 #. On grant the context is loaded and ``regs_sof_ack`` and ``regs_frame_start``
    pulse together with the context bit. The ingress accepts the beat in the
    next cycle.
@@ -66,7 +66,11 @@ The flush empties the reference side: ``stn_refrd`` drops its jobs,
 ``stn_band`` empties the reference ring and ``stn_me`` its reference proxy
 rows. ``rd_busy`` is high from a row's bad-bit query, through its bursts
 (including an AR that waits for ``arready``), until its last entry has left
-the unpack stage, so no read of a dropped job is in flight at that point. The
+the unpack stage. That entry then passes the reference ring's write and pair
+stages and the proxy builder's write stage before the last row is counted, and
+``ref_busy`` (``band_ref_busy`` or ``me_rp_busy``) is high while any of these
+stages holds an entry. With both low, no entry of a dropped job is in flight
+anywhere between the read port and the counts that the flush clears. The
 first frame after reset behaves as a flushed one.
 
 A frame completes when ``tnr_frame_done`` (its last output beat was accepted)
@@ -355,6 +359,7 @@ band_rp_valid      out   1            reference pair, no ready
 band_rp_data       out   24E
 band_rp_eol        out   1
 band_rp_poison     out   1            with ``band_rp_eol``: either row is bad
+band_ref_busy      out   1            a reference entry in the ring's write or pair stage
 me_rp_done         in    CNT_W        reference proxy rows released by ``stn_me``
 band_vec_raddr     out   1+BLOCK_AW   {block row bit, block column}
 me_vec_rdata       in    VEC_ENTRY_W  one cycle after the address
@@ -382,6 +387,7 @@ Signal             Dir   Width        Meaning
 band_cp_*          in    —            current pairs
 band_rp_*          in    —            reference pairs
 me_cp_done         out   CNT_W
+me_rp_busy         out   1            a reference pair in the builder's write stage, not yet counted
 me_rp_done         out   CNT_W        reset by ``regs_flush``
 band_vec_raddr     in    1+BLOCK_AW
 me_vec_rdata       out   VEC_ENTRY_W  {poisoned, dy, dx}, dx and dy signed Bayer pixels
@@ -495,7 +501,7 @@ stn_regs
 
 ``stn_regs`` takes the APB port, the interrupts and every signal above that
 names it as a driver or consumer: the start-of-frame handshake, the flush,
-``rd_busy``, the frame-done and error pulses and the statistics pulses. It
+``rd_busy``, ``ref_busy`` (``band_ref_busy`` OR ``me_rp_busy``), the frame-done and error pulses and the statistics pulses. It
 drives ``regs_cfg``.
 
 Common cells

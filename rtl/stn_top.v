@@ -187,6 +187,11 @@ module stn_top #(
     wire                          rd_busy;
     wire                          rd_err;
 
+    // Reference entries past the fill and not yet counted by the proxy builder
+    wire                          band_ref_busy;
+    wire                          me_rp_busy;
+    wire                          ref_busy = band_ref_busy || me_rp_busy;
+
     stn_regs #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
         .MAX_WIDTH       (MAX_WIDTH),
@@ -217,6 +222,7 @@ module stn_top #(
         .regs_spec_stop  (regs_spec_stop),
         .regs_flush      (regs_flush),
         .rd_busy         (rd_busy),
+        .ref_busy        (ref_busy),
         .ing_in_frame    (ing_in_frame),
         .ing_err         (ing_err),
         .ing_err_ctx     (ing_err_ctx),
@@ -320,6 +326,7 @@ module stn_top #(
         .band_rp_data     (band_rp_data),
         .band_rp_eol      (band_rp_eol),
         .band_rp_poison   (band_rp_poison),
+        .band_ref_busy    (band_ref_busy),
         .me_rp_done       (me_rp_done),
         .band_vec_raddr   (band_vec_raddr),
         .me_vec_rdata     (me_vec_rdata),
@@ -351,6 +358,7 @@ module stn_top #(
         .band_rp_data  (band_rp_data),
         .band_rp_eol   (band_rp_eol),
         .band_rp_poison(band_rp_poison),
+        .me_rp_busy    (me_rp_busy),
         .me_rp_done    (me_rp_done),
         .band_vec_raddr(band_vec_raddr),
         .me_vec_rdata  (me_vec_rdata),

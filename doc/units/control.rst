@@ -66,7 +66,8 @@ An illegal snapshot sends ``regs_sof_ack`` with ``regs_sof_drop`` in cycle 2
 and marks that a frame was dropped since the last legal one. A reconfiguring
 frame (and the first frame after reset) raises ``regs_spec_stop`` in cycle 2,
 waits at least one more cycle so that a read issued as the stop rose shows on
-``rd_busy``, then waits for both contexts to be free and ``rd_busy`` low. It
+``rd_busy``, then waits for both contexts to be free and ``rd_busy`` and
+``ref_busy`` low, so the last fetched entries have been counted. It
 pulses ``regs_flush`` and is granted in the following cycle with REF_PRESENT
 clear. A CTRL write in the snapshot cycle wins over the SCENE_CUT self-clear,
 so that a SCENE_CUT written then applies to the next frame.

@@ -47,7 +47,9 @@ clock later as one word at the row's entry index. The row's slot is the row coun
 modulo the number of rows, so the current side alternates between its two RAMs and
 the reference side walks its ring. At ``eol`` the count advances. The current side
 keeps ``{ctx, sof}`` per slot and the reference side keeps the poison bit, both
-ORed over the row. ``regs_flush`` clears the reference builder.
+ORed over the row. ``regs_flush`` clears the reference builder, and
+``me_rp_busy`` shows a pair in its write stage, so the flush waits until that
+pair is counted.
 
 Row sequencing
 --------------

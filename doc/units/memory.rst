@@ -199,7 +199,9 @@ times the 0.19 beats per clock that 2 pixels per clock need.
 
 ``rd_busy`` is high while a query is open, while the rows-in-flight queue is not
 empty, or while the last entry of a row waits in the entry register. A flush
-therefore never cuts a row or an open burst.
+therefore never cuts a row or an open burst, and it also waits for
+``ref_busy`` (design specification, Start of frame) until the band and the
+proxy builder have counted the last entry.
 
 Ordering
 --------

@@ -33,6 +33,7 @@ module stn_band #(
     band_rp_data,
     band_rp_eol,
     band_rp_poison,
+    band_ref_busy,
     me_rp_done,
     band_vec_raddr,
     me_vec_rdata,
@@ -83,6 +84,7 @@ module stn_band #(
     output wire [2*ENTRY_W-1:0] band_rp_data;
     output wire band_rp_eol;
     output wire band_rp_poison;
+    output wire band_ref_busy;
     input wire [CNT_W-1:0] me_rp_done;
     output wire [BLOCK_AW:0] band_vec_raddr;
     input wire [VEC_ENTRY_W-1:0] me_vec_rdata;
@@ -219,6 +221,7 @@ module stn_band #(
         .band_rp_data     (band_rp_data),
         .band_rp_eol      (band_rp_eol),
         .band_rp_poison   (band_rp_poison),
+        .band_ref_busy    (band_ref_busy),
         .me_rp_done       (me_rp_done),
         .ref_rows_started (ref_rows_started),
         .ref_rows_done    (ref_rows_done),

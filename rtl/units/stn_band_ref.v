@@ -18,6 +18,7 @@ module stn_band_ref #(
     band_rp_data,
     band_rp_eol,
     band_rp_poison,
+    band_ref_busy,
     me_rp_done,
     ref_rows_started,
     ref_rows_done,
@@ -47,6 +48,7 @@ module stn_band_ref #(
     output wire [2*ENTRY_W-1:0] band_rp_data;
     output wire band_rp_eol;
     output wire band_rp_poison;
+    output wire band_ref_busy;  // an entry in the write or pair stage
     input wire [CNT_W-1:0] me_rp_done;
     output reg [CNT_W-1:0] ref_rows_started;
     output reg [CNT_W-1:0] ref_rows_done;
@@ -208,5 +210,7 @@ module stn_band_ref #(
         .pair_data (band_rp_data),
         .pair_tag  ({band_rp_eol, band_rp_poison})
     );
+
+    assign band_ref_busy = wr_valid_s1 || band_rp_valid;
 
 endmodule

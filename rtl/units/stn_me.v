@@ -19,6 +19,7 @@ module stn_me #(
     band_rp_data,
     band_rp_eol,
     band_rp_poison,
+    me_rp_busy,
     me_rp_done,
     band_vec_raddr,
     me_vec_rdata,
@@ -57,6 +58,7 @@ module stn_me #(
     input wire [PAIR_W-1:0] band_rp_data;
     input wire band_rp_eol;
     input wire band_rp_poison;
+    output wire me_rp_busy;
     output wire [CNT_W-1:0] me_rp_done;
     input wire [BLOCK_AW:0] band_vec_raddr;
     output wire [VEC_ENTRY_W-1:0] me_vec_rdata;
@@ -83,6 +85,9 @@ module stn_me #(
     wire [            RING_AW-1:0] me_cp_waddr;
     wire [            PWORD_W-1:0] me_cp_wdata;
     wire [CPROXY_ROWS*CP_ATTR-1:0] me_cp_attr;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire                           me_cp_busy;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     stn_me_proxy #(
         .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
@@ -100,6 +105,7 @@ module stn_me #(
         .band_pair_eol  (band_cp_eol),
         .band_pair_attr ({band_cp_ctx, band_cp_sof}),
         .me_rows        (me_cp_rows),
+        .me_busy        (me_cp_busy),
         .me_wr_req      (me_cpram_wr_req),
         .me_wr_addr     (me_cp_waddr),
         .me_wr_data     (me_cp_wdata),
@@ -128,6 +134,7 @@ module stn_me #(
         .band_pair_eol  (band_rp_eol),
         .band_pair_attr (band_rp_eol && band_rp_poison),
         .me_rows        (me_rp_rows),
+        .me_busy        (me_rp_busy),
         .me_wr_req      (me_rpram_wr_req),
         .me_wr_addr     (me_rp_waddr),
         .me_wr_data     (me_rp_wdata),

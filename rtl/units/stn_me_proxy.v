@@ -15,6 +15,7 @@ module stn_me_proxy #(
     band_pair_eol,
     band_pair_attr,
     me_rows,
+    me_busy,
     me_wr_req,
     me_wr_addr,
     me_wr_data,
@@ -37,6 +38,7 @@ module stn_me_proxy #(
     input wire band_pair_eol;
     input wire [ATTR_W-1:0] band_pair_attr;
     output reg [CNT_W-1:0] me_rows;  // complete rows since reset or flush
+    output wire me_busy;  // an entry in the write stage, not yet counted
     output wire [ROWS-1:0] me_wr_req;
     output wire [RING_AW-1:0] me_wr_addr;
     output wire [PWORD_W-1:0] me_wr_data;
@@ -125,6 +127,7 @@ module stn_me_proxy #(
         end
     endgenerate
 
+    assign me_busy     = me_valid_s1;
     assign me_wr_addr  = me_word;
     assign me_wr_data  = me_sum_s1;
     assign me_row_attr = me_attr_q;

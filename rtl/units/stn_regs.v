@@ -29,6 +29,7 @@ module stn_regs #(
     regs_spec_stop,
     regs_flush,
     rd_busy,
+    ref_busy,
     ing_in_frame,
     ing_err,
     ing_err_ctx,
@@ -128,6 +129,7 @@ module stn_regs #(
     output reg regs_spec_stop;
     output reg regs_flush;
     input wire rd_busy;
+    input wire ref_busy;  // reference entries between the fill and the proxy count
     input wire ing_in_frame;
     input wire [3:0] ing_err;
     input wire ing_err_ctx;
@@ -324,9 +326,11 @@ module stn_regs #(
 
     // GRANT CONDITIONS
     // The flush waits one extra cycle after regs_spec_stop rises so that a
-    // read issued in that cycle is seen on rd_busy.
+    // read issued in that cycle is seen on rd_busy. It also waits for the last
+    // fetched entries to be counted by the band and the proxy builder, whose
+    // counts it clears.
     wire all_closed = (ctx_busy == {NUM_CTX{1'b0}});
-    wire flush_ok = stop_settled_q && all_closed && !rd_busy;
+    wire flush_ok = stop_settled_q && all_closed && !rd_busy && !ref_busy;
     wire drop_fire = (sof_state == SOF_CHECK) && !snap_legal;
     wire flush_fire = (sof_state == SOF_WAIT) && reconfig_q && flush_ok;
     wire grant_fire = (sof_state == SOF_GRANT) || ((sof_state == SOF_WAIT) && !reconfig_q && !ctx_busy[grant_ctx]);

@@ -18,6 +18,7 @@ module stn_regs_twin #(
     ing_sof_req,
     ing_sof_missing,
     rd_busy,
+    ref_busy,
     ing_in_frame,
     ing_err,
     ing_err_ctx,
@@ -55,6 +56,7 @@ module stn_regs_twin #(
     input wire ing_sof_req;
     input wire ing_sof_missing;
     input wire rd_busy;
+    input wire ref_busy;
     input wire ing_in_frame;
     input wire [3:0] ing_err;
     input wire ing_err_ctx;
@@ -133,6 +135,7 @@ module stn_regs_twin #(
         .regs_spec_stop  (regs_spec_stop_a),
         .regs_flush      (regs_flush_a),
         .rd_busy         (rd_busy),
+        .ref_busy        (ref_busy),
         .ing_in_frame    (ing_in_frame),
         .ing_err         (ing_err),
         .ing_err_ctx     (ing_err_ctx),
@@ -186,6 +189,7 @@ module stn_regs_twin #(
         .regs_spec_stop  (regs_spec_stop_b),
         .regs_flush      (regs_flush_b),
         .rd_busy         (rd_busy),
+        .ref_busy        (ref_busy),
         .ing_in_frame    (ing_in_frame),
         .ing_err         (ing_err),
         .ing_err_ctx     (ing_err_ctx),
