@@ -17,6 +17,13 @@ foreach corner $::env(CORNERS) {
     }
 }
 
+# CLOCK INSERTION DELAY
+# The port delays count from the clock edge at the clock port, and the registers behind the
+# ports see the propagated clock, so each corner's tree latency is kept for the interface.
+foreach corner $::env(CORNERS) {
+    report_clock_latency -corner $corner -digits 1 > $reports/6_${corner}_clock_latency.rpt
+}
+
 # UNROUTED NETS
 # A signal net with two or more pins and no wire is counted as unrouted.
 set unrouted {}

@@ -187,6 +187,19 @@ def check_ports(ports, clocks, covered):
     return faults
 
 
+def read_latency(path):
+    """Earliest and latest rising clock arrival at the register clock pins, in ps"""
+    lines = need(path).read_text().splitlines()
+    rising = False
+    for line in lines:
+        if line.strip() == "rise -> rise":
+            rising = True
+        match = re.match(r"^\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency$", line)
+        if rising and match:
+            return float(match.group(1)), float(match.group(2))
+    raise LayoutError(f"{path.name} has no rising latency line")
+
+
 def stage_times(logs):
     times = {}
     for stage in STAGES:
@@ -251,6 +264,9 @@ def summarize(folder, design):
                 for path_slack, start, end, group in worst:
                     if path_slack < 0:
                         lines.append(f"  {path_slack:8.1f} ps  {start} -> {end} ({group})")
+    for corner in CORNERS:
+        early, late = read_latency(reports / f"6_{corner}_clock_latency.rpt")
+        lines.append(f"{corner} clock latency          {early:.1f} to {late:.1f} ps at the register clock pins")
     lines.append("stage times (s)           " + ", ".join(f"{stage} {seconds:.0f}" for stage, seconds in times.items()))
     lines.append(f"total flow time (min)     {sum(times.values()) / 60:.1f}")
     lines.append("result                    " + ("PASS" if not faults else "FAIL: " + "; ".join(faults)))
