@@ -90,6 +90,16 @@ Both AXI masters use a single transaction ID, so the ID ports are left out and
 the interconnect sees ID zero. Read data and write responses are expected in
 order.
 
+The port delays of the timing constraints, at most 600 ps and at least 50 ps
+on every data input and output, are measured from the clock edge at the
+``clk`` pin, which is ideal before clock tree synthesis. After clock tree
+synthesis the layout is timed with the propagated clock, so the registers
+behind the ports see the edge later by the insertion delay of the clock tree.
+Compared with timing against ``clk``, every input path therefore gains that
+delay and every output path loses it. Neighbouring registers clocked in
+balance with this block's registers, rather than with its ``clk`` pin, leave
+every input path that much less time than the layout was timed with.
+
 Reset
 -----
 
@@ -108,11 +118,19 @@ reset.
 
 There is one reset domain. The AXI slaves and the stream source and sink must
 be reset with the block, as AXI requires for AXI ports. A stream source that is
-not reset and is in mid-frame is handled as a missing start of frame. In the
-first cycle after reset ends every port is ready to accept a transfer
-(``pready`` is high, and ``s_axis_tready`` is high once the first frame's start
-is granted, see Frames). Every register returns to its reset value, no
-reference exists, and the first frame is spatial-only.
+not reset and is in mid-frame is handled as a missing start of frame. An APB
+master that is not reset with the block must keep ``psel`` low until the
+block has left reset, two rising edges after ``rst_n`` rises. Read data is
+registered in the setup phase, so an access whose setup phase falls in reset
+completes in the first cycle after it with ``pready`` high and ``prdata``
+zero.
+
+In the first cycle after reset ends ``pready``, ``m_axi_rready`` and
+``s_axis_tready`` are high (``s_axis_tready`` because the input buffer is
+empty, see Frames). ``m_axi_bready`` rises in the next cycle, which loses
+nothing because no write response can come before a write. Every register
+returns to its reset value, no reference exists, and the first frame is
+spatial-only.
 
 Pixel streams
 -------------
@@ -130,8 +148,8 @@ input row min(r + 9, H − 1) of the same frame has been accepted. In unstalled
 flow output row r leaves while input row r + 10 arrives, so the line delay is
 10 rows plus a fixed pipeline latency, and the output of a frame's last 10
 rows needs no further input. ``m_axis_tready`` may be low at
-any time, and ``s_axis_tready`` then falls once the block's row buffers are
-full. No pixel is lost or repeated.
+any time, and ``s_axis_tready`` then falls once the block's row buffers and
+the input buffer are full. No pixel is lost or repeated.
 
 Reference frames in memory
 --------------------------
@@ -156,12 +174,13 @@ Registers
 
 All registers are 32 bits. Unmapped addresses read as zero and answer with
 ``pslverr``. Writes honour ``pstrb``. Writes to read-only registers are
-ignored without an error. ``pready`` is high in every access, so an access
-takes two cycles.
+ignored without an error. Bits outside a register's fields read as zero.
+``pready`` is high in every access outside reset, so an access takes two
+cycles.
 
-Registers marked S are shadowed. They are copied into a frame context when the
-first beat of a frame is first presented (see Frames), and a write during a
-frame takes effect at the next frame.
+Registers marked S are shadowed. They are copied into a snapshot when the
+ingress requests a frame start (see Frames), and a write during a frame takes
+effect at the next frame.
 
 =========== ====================== ==== ============ ==============================================
 Offset      Register               S    Reset        Fields
@@ -208,8 +227,9 @@ Bit Name           ERR_STATUS (sticky, any frame)                       FRAME_ST
 2   MISSING_SOF    a frame began without ``tuser``                      same
 3   EARLY_SOF      ``tuser`` arrived before the frame's last row ended  same
 4   READ_ERR /     a read response was not OKAY                         REF_POISONED: a block row of
-    REF_POISONED                                                        this frame fell back because
-                                                                        its reference rows were bad
+    REF_POISONED                                                        this blended frame fell back
+                                                                        because its reference rows
+                                                                        were bad
 5   WRITE_ERR      a write response was not OKAY                        same, for this frame's writes
 6   CONFIG_ERR     a frame with illegal geometry was dropped            never set
 8   BLENDED        never set                                            the frame had a valid reference
@@ -228,21 +248,30 @@ bit in the same cycle as a write clears it, the bit ends set.
 Frames
 ------
 
-The ingress handles a frame start in three steps.
+The ingress receives the input stream into a 16-beat input buffer, and
+``s_axis_tready`` is high while that buffer has room. A frame start is handled
+in three steps.
 
-#. When the first beat of a frame is presented, the shadowed registers are
-   copied into a snapshot in the next cycle. A write that completes before the
-   beat is presented is in the snapshot, a write that completes after the
-   snapshot is not, and a write that completes in the cycle the beat is first
-   presented may or may not be.
+#. The ingress requests a frame start for the first beat of a frame. The
+   request is raised in the cycle after the beat is accepted when every beat
+   ahead of it in the input buffer belongs to the open frame, and otherwise in
+   the cycle after the beat reaches the head of the buffer. A missing start of
+   frame is always requested at the head. The shadowed registers are copied
+   into a snapshot at the end of the request's first cycle. A write that
+   completes before that cycle is in the snapshot, and a write that completes
+   in the cycle of the copy, or later, is not. For a ``tuser`` beat accepted
+   into an empty input buffer in cycle c, the copy is made in cycle c + 1.
 #. A snapshot with illegal geometry (W or H out of range, W not a multiple of
    4, H odd) drops the frame: its beats are accepted and discarded up to the
    next ``tuser``, CONFIG_ERR is raised, and the frame takes no frame number
    and makes no output.
-#. A legal frame waits, with ``s_axis_tready`` low, until one of the two frame
-   contexts is free. A frame whose WIDTH, HEIGHT, PHASE, REF_BASE0 or REF_BASE1
-   differs from the previous legal frame's waits further, until every earlier
-   frame has completed and no read is outstanding. Then the beat is accepted.
+#. The start beat of a legal frame waits at the head of the input buffer until
+   one of the two frame contexts is free. A frame whose WIDTH, HEIGHT, PHASE,
+   REF_BASE0 or REF_BASE1 differs from the previous legal frame's waits
+   further, until every earlier frame has completed and no read is
+   outstanding. Then the frame starts with that beat. The beats behind a
+   waiting start beat fill the input buffer, and ``s_axis_tready`` falls only
+   when it is full. No beat is lost.
 
 A frame completes when its last output beat has been accepted and the write
 responses of all its rows have arrived. At most two frames are open at once.
@@ -290,9 +319,10 @@ the next frame reads a reference row, the row is bad if it was recorded bad
 (the record is final by then, because the read waits for the row's write
 responses) or if any of its beats return an error. Block row k of a frame
 (rows 8k to 8k + 7) is spatial-only when any reference row from
-8k − 2R to 8k + 7 + 2R, clipped to the frame, is bad. Such a frame sets
-FRAME_STATUS.REF_POISONED, and its block row is left out of the SAD
-statistics.
+8k − 2R to 8k + 7 + 2R, clipped to the frame, is bad. A blended frame with
+such a block row sets FRAME_STATUS.REF_POISONED, and the block row is left
+out of the SAD statistics. A frame that is not blended leaves REF_POISONED
+clear, even when a reference row it reads is bad.
 
 Ordering
 --------
@@ -301,8 +331,8 @@ Ordering
   that row from frame n has arrived.
 - Frame n + 2 issues its first write burst to buffer n mod 2 only after every
   read of that buffer for frame n + 1 has completed.
-- A start of frame presented while two frames are open waits until the older
-  one completes.
+- A start of frame that arrives while two frames are open waits at the head
+  of the input buffer until the older one completes.
 - Register writes during a frame change only the next frame's snapshot.
   Status and interrupt registers change at once.
 - Reads and writes of the two AXI channels are otherwise independent: the
