@@ -54,6 +54,16 @@ irq_frame_done     out   1            level, high
 irq_error          out   1            level, high
 ================== ===== ============ ===============================================
 
+The port delays of the timing constraints, at most 600 ps and at least 50 ps
+on every data input and output, are measured from the clock edge at the
+``clk`` pin, which is ideal before clock tree synthesis. After clock tree
+synthesis the layout is timed with the propagated clock, so the registers
+behind the ports see the edge later by the insertion delay of the clock tree.
+Compared with timing against ``clk``, every input path therefore gains that
+delay and every output path loses it. Neighbouring registers clocked in
+balance with this block's registers, rather than with its ``clk`` pin, leave
+every input path that much less time than the layout was timed with.
+
 Reset
 -----
 
@@ -66,10 +76,15 @@ low.
 
 There is one reset domain, and the stream sink must be reset with the block.
 A stream source that is not reset and is in mid-frame is handled as a missing
-start of frame. In the first cycle after reset ends ``pready`` is high and
-``s_axis_tready`` is high once the first frame's start has been granted (see
-Frames). Every register returns to its reset value and every row buffer is
-empty.
+start of frame. An APB master that is not reset with the block must keep
+``psel`` low until the block has left reset, two rising edges after ``rst_n``
+rises. Read data is registered in the setup phase, so an access whose setup
+phase falls in reset completes in the first cycle after it with ``pready``
+high and ``prdata`` zero.
+
+In the first cycle after reset ends ``pready`` and ``s_axis_tready`` are high
+(``s_axis_tready`` because the input buffer is empty, see Frames). Every
+register returns to its reset value and every row buffer is empty.
 
 Pixel streams
 -------------
@@ -89,19 +104,21 @@ need no further input, so back-to-back frames with no blanking keep full rate
 when H ≥ 12 and W/P is at least the longest stage latency (design
 specification, Rates). Smaller legal frames are processed correctly at a lower
 rate. ``m_axis_tready`` may be low at any time, and ``s_axis_tready`` then
-falls once the row buffers are full. No pixel is lost or repeated.
+falls once the row buffers and the input buffer are full. No pixel is lost or
+repeated.
 
 Registers
 ---------
 
 All registers are 32 bits. Unmapped addresses read as zero and answer with
 ``pslverr``. Writes honour ``pstrb``, and writes to read-only registers are
-ignored without an error. ``pready`` is high in every access outside reset, so
-an access takes two cycles.
+ignored without an error. Bits outside a register's fields read as zero.
+``pready`` is high in every access outside reset, so an access takes two
+cycles.
 
 Registers marked S are shadowed. They are copied into a snapshot when the
-first beat of a frame is presented (see Frames), and a write during a frame
-takes effect at the next frame.
+ingress requests a frame start (see Frames), and a write during a frame takes
+effect at the next frame.
 
 =========== ====================== ==== ============ ==============================================
 Offset      Register               S    Reset        Fields
@@ -145,9 +162,11 @@ Bit Name           ERR_STATUS (sticky, any frame)                FRAME_STATUS (l
 === ============== ============================================= ================================
 
 Every event that sets an ERR_STATUS bit also sets IRQ_STATUS.ERROR. When a
-frame's last output beat is accepted downstream, its context closes in the
-next cycle: FRAME_STATUS and the three statistics are latched, FRAME_COUNT is
-incremented, STATUS stops counting the frame and IRQ_STATUS.FRAME_DONE is set.
+frame's last output beat is accepted downstream, its context closes.
+FRAME_STATUS and the three statistics are latched, FRAME_COUNT is incremented,
+STATUS stops counting the frame and IRQ_STATUS.FRAME_DONE is set.
+These registers and ``irq_frame_done`` hold their new values from the cycle
+after the last beat's acceptance.
 ``irq_frame_done`` is IRQ_STATUS[0] AND IRQ_ENABLE[0], and ``irq_error`` is
 IRQ_STATUS[1] AND IRQ_ENABLE[1]. When an event sets a status bit in the same
 cycle as a write clears it, the bit ends set. A write of one to a bit that no
@@ -156,19 +175,27 @@ event sets in that cycle clears it.
 Frames
 ------
 
-The block handles a frame start in three steps.
+The ingress receives the input stream into a 16-beat input buffer, and
+``s_axis_tready`` is high while that buffer has room. A frame start is handled
+in three steps.
 
-#. When the first beat of a frame is presented to the ingress, the shadowed
-   registers are copied into a snapshot in the next cycle. A write that
-   completes before the beat is presented is in the snapshot, a write that
-   completes two or more cycles after it is not, and a write that completes in
-   the cycle the beat is presented, or the cycle after, may or may not be.
+#. The ingress requests a frame start for the first beat of a frame. The
+   request is raised in the cycle after the beat is accepted when every beat
+   ahead of it in the input buffer belongs to the open frame, and otherwise in
+   the cycle after the beat reaches the head of the buffer. A missing start of
+   frame is always requested at the head. The shadowed registers are copied
+   into a snapshot at the end of the request's first cycle. A write that
+   completes before that cycle is in the snapshot, and a write that completes
+   in the cycle of the copy, or later, is not. For a ``tuser`` beat accepted
+   into an empty input buffer in cycle c, the copy is made in cycle c + 1.
 #. A snapshot with illegal geometry (W or H out of range, W not a multiple of
    4, H odd) drops the frame: its beats are accepted and discarded up to the
    next ``tuser``, CONFIG_ERR is raised, and the frame takes no context and
    makes no output.
-#. A legal frame waits, with ``s_axis_tready`` low, until one of the two frame
-   contexts is free. Then the beat is accepted.
+#. The start beat of a legal frame waits at the head of the input buffer until
+   one of the two frame contexts is free. Then the frame starts with that
+   beat. The beats behind a waiting start beat fill the input buffer, and
+   ``s_axis_tready`` falls only when it is full. No beat is lost.
 
 A frame holds its context from its start until its last output beat has been
 accepted, so at most two frames are open at once. A change of geometry or
@@ -205,10 +232,11 @@ Ordering
 
 - Register writes during a frame change only the next frame's snapshot.
   Status and interrupt registers change at once.
-- A start of frame presented while two frames are open waits until the older
-  one completes.
-- A register read in the cycle a frame's context closes returns the values
-  from before the close. The read in the next cycle returns the new ones.
+- A start of frame that arrives while two frames are open waits at the head
+  of the input buffer until the older one completes.
+- A register read whose setup phase falls in the cycle of the last beat's
+  acceptance returns the values from before the close. A read set up in the
+  next cycle returns the new ones.
 
 Statistics
 ----------

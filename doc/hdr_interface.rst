@@ -61,6 +61,16 @@ irq_frame_done     out   1            level, high
 irq_error          out   1            level, high
 ================== ===== ============ ===============================================
 
+The port delays of the timing constraints, at most 600 ps and at least 50 ps
+on every data input and output, are measured from the clock edge at the
+``clk`` pin, which is ideal before clock tree synthesis. After clock tree
+synthesis the layout is timed with the propagated clock, so the registers
+behind the ports see the edge later by the insertion delay of the clock tree.
+Compared with timing against ``clk``, every input path therefore gains that
+delay and every output path loses it. Neighbouring registers clocked in
+balance with this block's registers, rather than with its ``clk`` pin, leave
+every input path that much less time than the layout was timed with.
+
 Reset
 -----
 
@@ -73,11 +83,16 @@ a transfer. ``m_axis_tuser`` and ``m_axis_tlast`` are low whenever
 
 There is one reset domain, and the stream sink must be reset with the block.
 A stream source that is not reset and is in mid-frame is handled as a missing
-start of frame. In the first cycle after reset ends ``pready`` is high, and
-each ``s_*_axis_tready`` is high until the stream's input buffer (16 beats)
-fills while its first frame start waits for its pair (see Pairing). Every
-register returns to its reset value, no pair is open and every row buffer is
-empty.
+start of frame. An APB master that is not reset with the block must keep
+``psel`` low until the block has left reset, two rising edges after ``rst_n``
+rises. Read data is registered in the setup phase, so an access whose setup
+phase falls in reset completes in the first cycle after it with ``pready``
+high and ``prdata`` zero.
+
+In the first cycle after reset ends ``pready`` is high, and each
+``s_*_axis_tready`` is high until the stream's input buffer (16 beats) fills
+while its first frame start waits for its pair (see Pairing). Every register
+returns to its reset value, no pair is open and every row buffer is empty.
 
 Pixel streams
 -------------
@@ -118,8 +133,9 @@ Registers
 
 All registers are 32 bits. Unmapped addresses read as zero and answer with
 ``pslverr``. Writes honour ``pstrb``, and writes to read-only registers are
-ignored without an error. ``pready`` is high in every access outside reset, so
-an access takes two cycles.
+ignored without an error. Bits outside a register's fields read as zero.
+``pready`` is high in every access outside reset, so an access takes two
+cycles.
 
 Registers marked S are shadowed. They are copied into a snapshot when a pair
 opens (see Pairing), and a write during a frame takes effect at the next pair.
@@ -188,9 +204,11 @@ Bit Name           ERR_STATUS (sticky, any pair)                 FRAME_STATUS (l
 === ============== ============================================= ==================================
 
 Every event that sets an ERR_STATUS bit also sets IRQ_STATUS.ERROR. When a
-pair's last output beat is accepted downstream, its context closes in the
-next cycle: FRAME_STATUS and the three statistics are latched, FRAME_COUNT is
-incremented, STATUS stops counting the pair and IRQ_STATUS.FRAME_DONE is set.
+pair's last output beat is accepted downstream, its context closes.
+FRAME_STATUS and the three statistics are latched, FRAME_COUNT is incremented,
+STATUS stops counting the pair and IRQ_STATUS.FRAME_DONE is set.
+These registers and ``irq_frame_done`` hold their new values from the cycle
+after the last beat's acceptance.
 ``irq_frame_done`` is IRQ_STATUS[0] AND IRQ_ENABLE[0], and ``irq_error`` is
 IRQ_STATUS[1] AND IRQ_ENABLE[1].
 
@@ -269,7 +287,9 @@ Errors
 No error stops the block. The output always has the programmed geometry, the
 pair is flagged in FRAME_STATUS and ERR_STATUS, and the next pair starts
 clean. Each stream is checked on its own, and its errors set bits in its own
-byte.
+byte. The beats that are discarded up to the next ``tuser``, of a late
+partner's frame or after SILENT, are not checked, so they report no errors
+of their own.
 
 ================================= ==========================================================================
 Event                             Outcome
@@ -287,7 +307,8 @@ illegal geometry or R             the pair is dropped: the frame of each stream 
                                   a partner that joins within PAIR_WINDOW) is accepted and discarded up to
                                   its next ``tuser``, CONFIG_ERR or RATIO_ERR (both if both are illegal) is
                                   set for each such stream, and the pair takes no context and makes no
-                                  output; a stream that does not join is not padded
+                                  output; a stream that does not join is not padded but gets
+                                  PAIR_MISSED
 absent stream                     see Pairing, PAIR_MISSED
 late partner                      see Pairing, PAIR_MISSED
 stream stops in mid-frame         see Pairing, SILENT
@@ -305,8 +326,9 @@ Ordering
   presented, or the cycle after, may or may not be.
 - A start of frame that would open a pair while two pairs are open waits
   until the older one completes.
-- A register read in the cycle a pair's context closes returns the values
-  from before the close. The read in the next cycle returns the new ones.
+- A register read whose setup phase falls in the cycle of the last beat's
+  acceptance returns the values from before the close. A read set up in the
+  next cycle returns the new ones.
 - When an event sets a status bit in the same cycle as a write clears it, the
   bit ends set. A write of one to a bit that no event sets in that cycle
   clears it. A bit set in cycle c reads as set from cycle c + 1.
