@@ -288,7 +288,7 @@ per pixel, 628 per clock).
 |---|---|---|---|
 | `s_axis_tready` after reset, 3840 x 64 frames back to back with no blanking, downstream always ready | never drops | 0 cycles low | `make test` (dm_throughput_target) |
 | The same at the full-rate limits, 160 x 12 frames | never drops | 0 cycles low | `make test` (dm_full_rate_limits) |
-| CPSNR against bilinear demosaic of the same mosaic, chroma filter off, four synthetic scenes with known RGB | at least +3 dB | +10.8 dB (slanted edges), +12.4 dB (steep edges), +16.3 dB (zone plate), +7.8 dB (colored texture) | `make test` (dm_cpsnr_target) |
+| CPSNR against bilinear demosaic of the same mosaic, chroma filter off, four synthetic scenes with known RGB: slanted edges and steep edges between bands of four moderately saturated colors, RGB (2600, 2400, 1800), (900, 1000, 1300), (3000, 3100, 2900) and (1500, 1200, 900) DN, a gray zone plate of 2048 ± 1500 DN, and a colored texture around RGB (1800, 2048, 1600) DN | at least +3 dB | +10.8 dB (slanted edges), +12.4 dB (steep edges), +16.3 dB (zone plate), +7.8 dB (colored texture) | `make test` (dm_cpsnr_target) |
 | The same on slanted edges between saturated red, green, blue and yellow at 3800 and 300 DN, two phases each | at least +3 dB | +6.5 and +6.3 dB (edges), +5.7 and +5.7 dB (steep edges) | `make test` (dm_saturated_edges) |
 | Standard deviation of R − G and B − G, flat gray patch at mid scale, σ = 2% of full scale on the mosaic, filter on against off | at most half | 0.423 and 0.450 | `make test` (dm_chroma_target) |
 | Widening of the 10-90% transition of R − G across a step of +800 DN in R − G and −800 DN in B − G, same settings | at most 1 pixel | −0.07 pixel | `make test` (dm_chroma_target) |
