@@ -5,8 +5,8 @@ The block denoises a RAW12 Bayer stream at P pixels per clock (P = 4 by
 default). Every pixel goes through a same-color 5x5 bilateral filter with a
 9x9 footprint, is blended with a motion-compensated pixel of the previous
 denoised frame, and leaves on the output stream. The blended frame is written
-back to memory as the next frame's reference. What is seen at the ports is in
-``interface.rst``. This note fixes the microarchitecture, the unit interfaces
+back to memory as the next frame's reference. What is seen at the ports is in the
+interface specification. This note fixes the microarchitecture, the unit interfaces
 and every rounding, so the bit-exact model needs nothing else.
 
 .. code-block:: text

@@ -5,7 +5,7 @@ Demosaic design specification
 default). Three stages run one after the other, each reading a window of rows
 from a row ring and writing its result into the next ring: green
 (``stn_dm_green``), red and blue (``stn_dm_rb``) and the chroma filter
-(``stn_dm_chroma``). What is seen at the ports is in ``dm_interface.rst``. This
+(``stn_dm_chroma``). What is seen at the ports is in the demosaic interface. This
 note fixes the arithmetic, the row flow and the unit interfaces, so the
 bit-exact model needs nothing else.
 

@@ -7,7 +7,7 @@ rebuilt from color differences, and the two color differences are smoothed by
 an edge-preserving chroma filter. The block takes the output of ``stn_top``
 directly but does not need it. This note gives everything that can be seen at
 the ports and registers. The arithmetic that fixes every output value is in
-the demosaic design specification (``dm_design.rst``), section Arithmetic.
+the demosaic design specification, section Arithmetic.
 
 Parameters
 ----------

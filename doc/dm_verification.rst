@@ -365,11 +365,11 @@ Formal proofs and sign-off
 
 The context handling of stn_dm_regs, the credit FIFO's accounting and the
 ring's row ownership and center order are proved by k-induction at small
-sizes (``doc/formal.rst``), and each property also runs as a bound checker in
+sizes (Formal proofs), and each property also runs as a bound checker in
 the demosaic bench. ``make pnr-dm`` lays out the default build and proves the
 routed netlist against the synthesized one and that netlist against the RTL
 module by module, then runs dm_smoke and the X-start check on the routed
-netlist (``doc/implementation.rst``).
+netlist (Stancha-TNR implementation).
 
 Not verified
 ------------

@@ -6,7 +6,7 @@ one linear RAW16 stream at P pixels per clock (P = 4 by default). Each stream
 has its own ingress and its own row ring. One read schedule reads both rings
 in lockstep, ``stn_hdr_motion`` turns the two 7-row windows into a motion
 weight per 2x2 quad, and ``stn_hdr_merge`` blends each pixel. What is seen at
-the ports is in ``hdr_interface.rst``. This note fixes the arithmetic, the
+the ports is in the HDR merge interface. This note fixes the arithmetic, the
 row flow, the pairing and the unit interfaces, so the bit-exact model needs
 nothing else.
 
@@ -22,7 +22,7 @@ from the build parameters in ``rtl/include/stn_hdr_defs.vh``. The ingress, the
 RAM wrapper, the reset synchronizer, the ring cells, the credit FIFO and the
 arithmetic cells (``stn_lut_interp``, ``stn_recip``, ``stn_ratio``) are
 shared with the other blocks. The arithmetic cells keep the behavior given in
-the Stancha-TNR design specification (``design.rst``, section Arithmetic).
+the Stancha-TNR design specification, section Arithmetic.
 
 Arithmetic
 ----------

@@ -8,8 +8,7 @@ gain ratio R, takes over towards the knee, and where the two disagree by more
 than their noise the weight moves to LG, so a moving object is never drawn
 from two captures. The block is usable alone. This note gives everything that
 can be seen at the ports and registers. The arithmetic that fixes every output
-value is in the HDR merge design specification (``hdr_design.rst``), section
-Arithmetic.
+value is in the HDR merge design specification, section Arithmetic.
 
 Parameters
 ----------

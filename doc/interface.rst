@@ -6,8 +6,8 @@ bilateral filter, blends it with a motion-compensated pixel of the previous
 denoised frame and sends the result downstream. The blended frame is also
 written to memory, where it becomes the reference of the next frame. This
 note gives everything that can be seen at the ports and registers. The
-arithmetic that fixes every output value is in the design specification
-(``design.rst``), sections Arithmetic and Motion search.
+arithmetic that fixes every output value is in the design specification,
+sections Arithmetic and Motion search.
 
 Parameters
 ----------
