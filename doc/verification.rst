@@ -544,6 +544,8 @@ short line, flag footprint rows r − 4 to r + 4         short_line, flagged_row
 long line, discard up to ``tlast`` or ``tuser``        long_line, long_line_last_row,
                                                        long_line_discards
 missing start of frame                                 missing_sof, reset_mid_frame_source_running
+frame without ``tuser`` keeps its geometry when        missing_sof_geometry_write
+GEOMETRY is written during it
 early start of frame                                   early_sof
 illegal geometry dropped, CONFIG_ERR                   illegal_geometry_twice, build_width256
 statistics, mean SAD without a search                  stats_first_frame, every check_results
