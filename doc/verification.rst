@@ -437,17 +437,20 @@ write after read      no AW overlaps a read burst whose last beat has not arrive
 pready                ``pready`` high in every access phase
 interrupt masking     ``irq_frame_done`` and ``irq_error`` only while their IRQ_ENABLE bit,
                       followed from the APB writes, is set
-output framing        each output frame has the geometry in force when its first input beat
-                      was presented: ``tuser`` on its first beat only, ``tlast`` every W/P
-                      beats, W·H/P beats in all
+output framing        each output frame belongs to a legal input frame and has the geometry
+                      in force when that frame's first beat was presented: ``tuser`` on its
+                      first beat only, ``tlast`` every W/P beats, W·H/P beats in all
 line delay            the first beat of output row r is presented only after input row
                       min(r + 9, H − 1) of the same frame was accepted
 ===================== ===================================================================
 
 A burst that completes at a clock edge no longer holds its range for a burst
 accepted at the same edge. The output framing check follows GEOMETRY from
-the APB writes and takes it when a ``tuser`` beat is first presented. A frame
-without ``tuser`` uses the value programmed at that time.
+the APB writes and the ingress from the input beats. A beat starts a frame
+when it carries ``tuser``, or when it follows reset or the last row of a
+frame and no discard is running, and the frame takes GEOMETRY as it was when
+that beat was first presented. A frame with illegal geometry queues nothing,
+and its beats up to the next ``tuser`` start no frame.
 
 The line delay check pairs input and output frames by their order since
 reset. That pairing is only safe while every input frame is legal and well

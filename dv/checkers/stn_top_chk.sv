@@ -306,12 +306,22 @@ module stn_top_chk #(
   end
 
   // OUTPUT FRAMING
-  // The geometry is followed from APB writes and taken when a tuser beat is first presented,
-  // as the block snapshots it. A frame that starts without tuser uses the programmed values.
+  // The ingress is followed from the input beats. A beat starts a frame when it carries tuser, or
+  // when no frame is open and no discard runs, and the frame takes GEOMETRY as it was when that
+  // beat was first presented, as the block snapshots it. A frame with illegal geometry is dropped
+  // with its beats up to the next tuser and queues nothing.
   logic [31:0] geometry;
+  logic [31:0] start_geometry;  // of the beat on the bus
   int unsigned frame_widths[$];
   int unsigned frame_heights[$];
   bit input_held;
+  bit frame_open;  // input rows still due
+  bit dropping;
+  bit discarding;  // rest of a row cut at W, up to tlast or tuser
+  int unsigned frame_row_beats;
+  int unsigned frame_height;
+  int unsigned frame_col;
+  int unsigned frame_row;
   int unsigned out_pos;
   int unsigned out_row_beats;
   int unsigned out_total;
@@ -324,36 +334,78 @@ module stn_top_chk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n || !live) begin
       if (!rst_n) geometry = '0;
+      start_geometry = '0;
       frame_widths.delete();
       frame_heights.delete();
       input_held = 0;
+      frame_open = 0;
+      dropping = 0;
+      discarding = 0;
+      frame_row_beats = 0;
+      frame_height = 0;
+      frame_col = 0;
+      frame_row = 0;
       out_pos = 0;
       out_row_beats = 0;
       out_total = 0;
     end else begin
       int unsigned width;
       int unsigned height;
+      bit starts;
 
-      if (s_axis_tvalid && s_axis_tuser && !input_held) begin
+      // input frame starts
+      starts = s_axis_tuser || !(frame_open || dropping || discarding);
+      if (s_axis_tvalid && !input_held) begin
+        start_geometry = geometry;
         width  = int'(geometry[13:0]);
         height = int'(geometry[28:16]);
-        if (legal(width, height)) begin
+        if (starts && legal(width, height)) begin
           frame_widths.push_back(width);
           frame_heights.push_back(height);
         end
       end
       input_held = s_axis_tvalid && !s_axis_tready;
 
+      // input rows
+      if (s_axis_tvalid && s_axis_tready) begin
+        if (starts) begin
+          width  = int'(start_geometry[13:0]);
+          height = int'(start_geometry[28:16]);
+          frame_open = legal(width, height);
+          dropping = !frame_open;
+          discarding = 0;
+          frame_row_beats = width / PPC;
+          frame_height = height;
+          frame_col = 0;
+          frame_row = 0;
+        end
+        if (discarding) begin
+          if (s_axis_tlast) discarding = 0;
+        end else if (frame_open) begin
+          frame_col++;
+          if (s_axis_tlast || frame_col == frame_row_beats) begin
+            discarding = !s_axis_tlast;
+            frame_col = 0;
+            frame_row++;
+            if (frame_row == frame_height) frame_open = 0;
+          end
+        end
+      end
+
       if (psel && penable && pwrite && pready && paddr[11:2] == REG_GEOMETRY[11:2]) begin
         for (int i = 0; i < 4; i++) if (pstrb[i]) geometry[8*i+:8] = pwdata[8*i+:8];
       end
 
+      // output frames
       if (m_axis_tvalid && m_axis_tready) begin
         if (out_pos == 0) begin
+          a_out_has_input : assert (frame_widths.size() > 0)
+          else $error("output frame without a legal input frame");
           if (frame_widths.size() > 0) begin
             width  = frame_widths.pop_front();
             height = frame_heights.pop_front();
           end else begin
+            // go on with the programmed geometry rather than fail every later beat
             width  = int'(geometry[13:0]);
             height = int'(geometry[28:16]);
           end
