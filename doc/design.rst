@@ -196,14 +196,19 @@ M[16] = 0::
     v = RATIO(|ref - s|, SIGMA(s));  t = v >> MOTION_SHIFT
     fallback = (t >= 4096)
     alpha = 0                                                      if fallback
-          = (256*M[k] + (M[k+1] - M[k])*f + 128) >> 8              otherwise, k = t >> 8, f = t & 255
+          = (256*M[k] + (M[k+1] - M[k])*f + 8) >> 4                otherwise, k = t >> 8, f = t & 255
     alpha = 0 also when the frame is not REF_VALID, the output row is flagged or its block row is poisoned
-    out = s + ((alpha*(ref - s) + 128) >> 8)                       (signed)
+    out = s + ((alpha*(ref - s) + 2048) >> 12)                     (signed)
 
 A pixel counts in STAT_FALLBACK when fallback holds and none of the other
-conditions forced alpha to zero. Alpha is the weight of the reference, so a
-current-frame weight a of the variance target is programmed as
-M[k] = 256(1 − a).
+conditions forced alpha to zero. Alpha is the weight of the reference in
+units of 1/4096, so a current-frame weight a of the variance target is
+programmed as M[k] = 256(1 − a).
+
+Alpha keeps four bits below the table's LSB because of tables that end
+above zero. In their last segment, half a DN of rounding in s moves the
+interpolated M by most of one LSB, and with ref and s about 250 DN apart one
+LSB of an 8-bit alpha would be about 1 DN of the output.
 
 Motion search
 -------------
@@ -536,13 +541,13 @@ which the include file repeats for the units that align with them:
   = (2^FRAC_W·T[k] + (T[k+1] − T[k])·f + 2^(ROUND_SHIFT−1)) >> ROUND_SHIFT,
   rounded half up, after LUT_LAT clocks. The defaults (17, 12, 8, 0, 0) are
   the cell of this block, with a 4-bit k and an 8-bit f. SIGMA uses
-  (12, 12, 8) before its clamp, the range weight (8, 12, 4) and alpha
-  (8, 8, 8) with knot 16 tied to zero. Saturation at index 4096 is left to the
-  caller. With SIGNED = 1 the knots and the value are two's complement. With
-  EXTEND = 1, k is held at KNOTS − 2 for every index past the last segment's
-  start, so f grows past 2^FRAC_W and the last segment's slope goes on, and
-  OUT_W must hold the extended values, because the value is the low OUT_W
-  bits of the result. Otherwise the index must stay below
+  (12, 12, 8) before its clamp, and the range weight and alpha both use
+  (8, 12, 4), alpha with knot 16 tied to zero. Saturation at index 4096 is
+  left to the caller. With SIGNED = 1 the knots and the value are two's
+  complement. With EXTEND = 1, k is held at KNOTS − 2 for every index past
+  the last segment's start, so f grows past 2^FRAC_W and the last segment's
+  slope goes on, and OUT_W must hold the extended values, because the value
+  is the low OUT_W bits of the result. Otherwise the index must stay below
   (KNOTS − 1)·2^FRAC_W. The first stage registers T[k], T[k+1] − T[k] and f,
   and the second the one product with its sum.
 - ``stn_recip #(IN_W)``: ports ``clk``, ``x`` (IN_W bits, x > 0), ``rcp``

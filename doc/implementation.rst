@@ -166,7 +166,8 @@ parameter and pad mark, and the report check and every sign-off check passed
 in that run. It took 67 minutes on 8 cores shared with two other layouts
 and test runs, which is why its flow time is three times that of earlier
 runs. The worst setup path at WC and the worst hold path at BC both start at
-the reset synchronizer. The same layout on the RTL with the ingress's two
+the reset synchronizer. The temporal blend's 12-bit alpha came after that
+run and has not been laid out. The same layout on the RTL with the ingress's two
 pairing controls (commit cf574d9) had 542,264 cells and +639.4 and +51.1 ps
 at WC, +1,366.0 and +11.0 ps at BC. The first call on that RTL, with a 2 µm
 halo, stopped in global routing: 5,153 nets had to cross a group of the

@@ -72,8 +72,9 @@ def test_tables():
     check("range saturated", m.range_weight([4096, 1 << 20], rng_lut), [112, 112])
     check("range just below", m.range_weight(4095, rng_lut), (256 * 0 + 7 * 255 + 8) >> 4)
     motion = [128] * 16
-    check("alpha flat", m.alpha_of(0, motion), 128)
-    check("alpha ramps to zero", m.alpha_of(15 * 256 + 128, [100] * 16), 50)
+    check("alpha flat", m.alpha_of(0, motion), 2048)
+    check("alpha ramps to zero", m.alpha_of(15 * 256 + 128, [100] * 16), 800)
+    check("alpha keeps four fraction bits", m.alpha_of(15 * 256 + 200, [25] * 16), 88)
     check("alpha fallback", m.alpha_of(4096, motion), 0)
 
 
@@ -115,7 +116,7 @@ def test_blend():
     out, fallback = m.blend([0, 0], [4095, 3], cfg, no_gate)
     check("fallback keeps s", out[0], 0)
     check("fallback flagged", fallback, [True, False])
-    check("small difference blends", out[1], (m.alpha_of(3072, [200] * 16) * 3 + 128) >> 8)
+    check("small difference blends", out[1], (m.alpha_of(3072, [200] * 16) * 3 + 2048) >> 12)
 
 
 # MOTION SEARCH

@@ -142,7 +142,7 @@ def motion_table(motion_lut):
 
 def alpha_of(t, motion_lut):
     t = as_int(t)
-    inside = lut_interp(motion_table(motion_lut), np.minimum(t, 4095), 8)
+    inside = lut_interp(motion_table(motion_lut), np.minimum(t, 4095), 4)
     return np.where(t >= 4096, 0, inside)
 
 
@@ -195,7 +195,7 @@ def blend(s, ref, cfg, gate):
     fallback = t >= 4096
     alpha = alpha_of(t, cfg["motion"])
     alpha = np.where(gate, 0, alpha)
-    out = s + ((alpha * (ref - s) + 128) >> 8)
+    out = s + ((alpha * (ref - s) + 2048) >> 12)
     return out, fallback & ~gate
 
 

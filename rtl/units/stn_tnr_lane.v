@@ -21,9 +21,10 @@ module stn_tnr_lane (
     localparam ALPHA_AT = INDEX_AT + 1;  // motion index into the alpha table
     localparam BLEND_AT = ALPHA_AT + LUT_LAT;  // alpha out, product formed
     localparam LUT_IDX_W = 12;
+    localparam ALPHA_W = MOTION_WW + 4;  // four fraction bits below the table's LSB
     localparam DIFF_W = PIX_W + 1;
-    localparam PROD_W = DIFF_W + MOTION_WW + 1;
-    localparam ROUND_HALF = 128;
+    localparam PROD_W = DIFF_W + ALPHA_W + 1;
+    localparam ROUND_HALF = 2048;
     localparam [PIX_W-1:0] SIGMA_FLOOR = SIGMA_MIN;
 
     // PORTS
@@ -116,12 +117,12 @@ module stn_tnr_lane (
     end
 
     // ALPHA
-    wire [MOTION_WW-1:0] alpha_raw;
+    wire [ALPHA_W-1:0] alpha_raw;
 
     stn_lut_interp #(
         .ENTRY_W    (MOTION_WW),
-        .OUT_W      (MOTION_WW),
-        .ROUND_SHIFT(8)
+        .OUT_W      (ALPHA_W),
+        .ROUND_SHIFT(4)
     ) u_alpha (
         .clk     (clk),
         .table_in({{MOTION_WW{1'b0}}, motion_knots}),
@@ -130,7 +131,7 @@ module stn_tnr_lane (
     );
 
     // BLEND
-    wire [MOTION_WW-1:0] alpha = (alpha_zero || fallback_c) ? {MOTION_WW{1'b0}} : alpha_raw;
+    wire [ALPHA_W-1:0] alpha = (alpha_zero || fallback_c) ? {ALPHA_W{1'b0}} : alpha_raw;
     wire signed [DIFF_W-1:0] step = $signed({1'b0, ref_d[BLEND_AT]}) - $signed({1'b0, spatial_d[BLEND_AT]});
     reg signed [PROD_W-1:0] product_q;
     reg fallback_d;
@@ -141,8 +142,8 @@ module stn_tnr_lane (
     end
 
     // The result lies between the spatial and the reference pixel because
-    // alpha is below 256, so no clamp is needed and the upper bits are dropped.
-    wire signed [PROD_W-1:0] rounded = (product_q + ROUND_HALF) >>> 8;
+    // alpha is below 4096, so no clamp is needed and the upper bits are dropped.
+    wire signed [PROD_W-1:0] rounded = (product_q + ROUND_HALF) >>> 12;
     /* verilator lint_off UNUSEDSIGNAL */
     wire signed [PROD_W-1:0] blended = $signed({{(PROD_W - PIX_W) {1'b0}}, spatial_d[BLEND_AT+1]}) + rounded;
     /* verilator lint_on UNUSEDSIGNAL */

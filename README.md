@@ -420,6 +420,8 @@ width parameter and a pad mark, unused in `stn_top`. The sign-off call of `make 
 again on that RTL: layout, routing, timing at both corners, port delays, the proof of the routed
 netlist against its synthesized netlist, the module-by-module proof of that netlist against the
 RTL, the gate-level test and the X-start check all pass, and its tests pass in `make test`.
+The temporal blend's 12-bit alpha came after that run, and the layout and its checks have not
+been repeated on it.
 
 Release 1.0 of the demosaic `stn_dm_top` is declared. Its output stage, APB access and table
 registers have since become common cells, and the sign-off call of `make pnr-dm` above ran again
