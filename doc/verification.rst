@@ -555,6 +555,7 @@ throughput, no input stall at full rate                throughput_target,
 line delay of 10 rows at full rate                     throughput_target, every well-formed case
 noise variance of a static scene                       variance_target
 accuracy against the floating-point model              accuracy_target
+the same with a motion table that ends at 25, 8 scenes accuracy_target_motion_tail
 motion search finds the true vector                    motion_target
 PIXELS_PER_CLOCK 2                                     build_ppc2
 MAX_WIDTH 256 and 8192                                 build_width256, build_width8192

@@ -234,7 +234,8 @@ the models (`dv/requirements.txt`).
 |---|---|---|---|
 | Ingress ready after the first-frame prefetch, 3840x64 frames, 64-clock blanking, read latency 50 to 300, writes stalled 30% | never drops | 0 cycles low, also with background register reads | `make test` (throughput_target, throughput_target_reg_reads) |
 | Steady-state variance, flat scene, spatial filter off, a = 0.25 | within 10% of a/(2−a)·σ² | 1.3% off | `make test` (variance_target) |
-| Error against the floating-point model | MAE ≤ 0.5 DN, max ≤ 2 DN | MAE 0.271 DN, max 1.578 DN | `make test` (accuracy_target) |
+| Error against the floating-point model, 128x64 texture (σ 360 DN around 2048) moving 2 pixels along x, y or both each frame, 6 frames, noise σ² = 4 + L/4 DN², default tables (motion table from 192 down to zero at knot 6), MOTION_SHIFT 2 | MAE ≤ 0.5 DN, max ≤ 2 DN | MAE 0.270 DN, max 1.294 DN over 49,152 pixels | `make test` (accuracy_target) |
+| The same, eight 128x32 scenes of six sinusoids (400 DN in all) around 2048 and ±150 DN of texture, moving 2 pixels right and down a frame, 6 frames each, noise σ = 30 DN, NOISE 4 + 3k DN, motion table 250 − 15k (25 at knot 15), MOTION_SHIFT 1 | MAE ≤ 0.5 DN, max ≤ 2 DN | MAE 0.255 DN, max 1.770 DN over 196,608 pixels (scenes from 1.140 to 1.770) | `make test` (accuracy_target_motion_tail) |
 | Interior blocks on the true vector, σ = 2% of full scale | ≥ 95% | 100% (900 of 900) | `make test` (motion_target) |
 
 Layout of the whole block at the default build, 333 MHz (3,000 ps), slack after extraction of
