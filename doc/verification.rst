@@ -232,13 +232,16 @@ stn_axi_mem holds 16-byte beats in an associative array. A beat that was never
 written reads as a hash of its address. The model behaves as follows:
 
 - Every accepted AR gets a latency drawn uniformly from
-  [``rd_lat_min``, ``rd_lat_max``]. Bursts return in order, one beat per cycle,
-  and a burst never starts before the one ahead of it. Any number can be
-  outstanding.
+  [``rd_lat_min``, ``rd_lat_max``]. Bursts return in order, and a burst never
+  starts before the one ahead of it. Any number can be outstanding.
+- R beats come one per cycle. With ``r_gap_pct`` above zero a beat that is due
+  is held back in that percent of cycles, which leaves gaps inside and between
+  bursts. The default is 0, and then no random number is drawn for it, so the
+  traffic of a seed is the same as without the setting.
 - ``arready``, ``awready`` and ``wready`` are dropped at random in
   ``ar_stall_pct``, ``aw_stall_pct`` and ``wr_stall_pct`` percent of cycles.
-  config.json has no ``ar_stall_pct``, so it defaults to 10 and every test
-  sees AR stalls.
+  The default plusargs have no ``ar_stall_pct``, so it is 10 and a test sees
+  AR stalls unless its case sets it.
 - Write data is stored as it arrives. W beats may come before their AW is
   accepted and wait for it.
 - The response of a write burst is due between ``b_lat_min`` and ``b_lat_max``

@@ -45,7 +45,8 @@ module stn_axi_mem #(
   // SETTINGS
   int unsigned rd_lat_min = 50;
   int unsigned rd_lat_max = 300;
-  int unsigned ar_stall_pct = 10;  // no knob in config.json, so AR stalls are always on
+  int unsigned r_gap_pct = 0;
+  int unsigned ar_stall_pct = 10;  // not in the default plusargs, so on unless a case sets it
   int unsigned aw_stall_pct = 0;
   int unsigned wr_stall_pct = 0;
   int unsigned b_lat_min = 1;
@@ -173,6 +174,7 @@ module stn_axi_mem #(
   initial begin
     void'($value$plusargs("rd_lat_min=%d", rd_lat_min));
     void'($value$plusargs("rd_lat_max=%d", rd_lat_max));
+    void'($value$plusargs("r_gap_pct=%d", r_gap_pct));
     void'($value$plusargs("ar_stall_pct=%d", ar_stall_pct));
     void'($value$plusargs("aw_stall_pct=%d", aw_stall_pct));
     void'($value$plusargs("wr_stall_pct=%d", wr_stall_pct));
@@ -228,7 +230,9 @@ module stn_axi_mem #(
           read_beat = 0;
         end
       end
-      if (read_q.size() > 0 && read_q[0].due <= cycle && !(rvalid && !rready)) begin
+      // A gap draws a number only when gaps are on, so the traffic of existing seeds is kept
+      if (read_q.size() > 0 && read_q[0].due <= cycle && !(rvalid && !rready) &&
+          !(r_gap_pct > 0 && stall(r_gap_pct))) begin
         longint unsigned beat;
         bit error;
         beat  = read_q[0].beat + longint'(read_beat);
