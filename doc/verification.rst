@@ -537,6 +537,13 @@ W1C of IRQ_STATUS in the cycle the bit is raised,      irq_done_w1c_collision,
 FRAME_DONE and ERROR                                   irq_error_w1c_collision
 reconfiguration flush (phase, geometry, base address)  bayer_phase_change, geometry_change,
                                                        base_address_change
+flush just after the last fetched reference entry,     flush_ref_in_flight
+read latency fixed at 240 clocks
+the same under random memory timing, spatial-only      flush_spec_hang
+frames that read their reference, a source pause,
+no read outstanding after the last frame
+the same after a dropped frame, for a new Bayer        flush_after_drop
+phase and a new width
 bursts split at 4 KB boundaries                        base_address_change, build_width8192
 read error, poisoned block rows, REF_POISONED          read_error_mid_frame
 write error, bad rows of the next frame                write_error, bad_rows_per_row
