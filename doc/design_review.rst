@@ -68,7 +68,8 @@ Review of the changed design
 The speculative fetch limit, the reconfiguration flush, the row flow, the
 per-row bad bits and the late frame-done interrupt were reviewed again the
 same way once the RTL existed. The RTL already held in F1, F2, F6 and F7, and
-the specification was corrected to say what it does.
+the specification was corrected to say what it does. F9 was found later by a
+top-level case with long read latency, and the RTL was fixed.
 
 ==== ========================================================= ======== ========================================================== ==========================================
 #    Failing case                                              Severity Fix or reason for none                                     Covered by
@@ -90,6 +91,12 @@ F7   A SCENE_CUT write meets its own self-clear.               low      The writ
 F8   A flagged current row enters the proxy of its block row,  low      None: rows inside the flag footprint are spatial-only,     flagged_row_footprint (footprint only)
      so unflagged rows of that block row blend with a vector            and a wrong vector on other rows only raises the motion
      found on padded data, and the block's SAD is counted.              index, which the motion table turns into fallback.
+F9   The flush fires two cycles after ``rd_busy`` falls, while high     The flush also waits for ``ref_busy``, which is high while flush_ref_in_flight, flush_spec_hang,
+     the last fetched pair is still in the reference ring's             the ring's write or pair stage or the builder's write      flush_after_drop
+     pair stage. The proxy builder counts it after the flush,           stage holds an entry.
+     one row ahead of the band and the search, so every later
+     blended frame is wrong and the proxy ring overfills until
+     reads stay outstanding.
 ==== ========================================================= ======== ========================================================== ==========================================
 
 Review of the sign-off changes
