@@ -453,7 +453,11 @@ the APB writes and the ingress from the input beats. A beat starts a frame
 when it carries ``tuser``, or when it follows reset or the last row of a
 frame and no discard is running, and the frame takes GEOMETRY as it was when
 that beat was first presented. A frame with illegal geometry queues nothing,
-and its beats up to the next ``tuser`` start no frame.
+and its beats up to the next ``tuser`` start no frame. The block copies the
+registers later when the start beat waits behind other beats in the input
+buffer (interface specification, Frames), so a GEOMETRY write that completes
+between the beat's presentation and that copy is framed differently by the
+check and by the block. No case writes GEOMETRY in that window.
 
 The line delay check pairs input and output frames by their order since
 reset. That pairing is only safe while every input frame is legal and well
