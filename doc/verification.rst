@@ -413,11 +413,11 @@ Checkers
 --------
 
 stn_top_chk is bound to stn_top by dv/checkers/stn_bind.sv, which also binds
-the vector monitor and the unit checkers of stn_me and stn_band, so those run
-in every top-level test too. The checks use concurrent SVA where
-the property is a simple implication and immediate assertions in a clocked
-block where they need queues of bursts. Both simulators run them (Verilator
-with ``--assert``).
+the vector monitor, the unit checkers of stn_me and stn_band and the flush
+checker stn_top_flush_chk, so those run in every top-level test too. The
+checks use concurrent SVA where the property is a simple implication and
+immediate assertions in a clocked block where they need queues of bursts.
+Both simulators run them (Verilator with ``--assert``).
 
 ===================== ===================================================================
 Check                 Property
@@ -442,6 +442,14 @@ output framing        each output frame has the geometry in force when its first
                       beats, W·H/P beats in all
 line delay            the first beat of output row r is presented only after input row
                       min(r + 9, H − 1) of the same frame was accepted
+reconfiguration flush in the cycle of ``regs_flush``, ``rd_busy`` is low with no read
+                      burst open, no reference entry is in the fill register, the ring's
+                      write or pair stage or the proxy builder's write stage, the band
+                      and the search hold no frame and no frame started in the last three
+                      clocks. After it, no reference count (rows queried, started,
+                      completed and released, pairs sent, proxy rows built and searched)
+                      passes the count it follows, so nothing issued before the flush
+                      advances one
 ===================== ===================================================================
 
 A burst that completes at a clock edge no longer holds its range for a burst
@@ -911,9 +919,9 @@ Gate-level test
 ``make gls`` runs smoke_small through the test runner with the netlist's file
 list and the testbench list dv/gls/tb_gates.f. The testbench is the top-level
 one with ``STN_GATE_LEVEL`` defined, which instantiates stn_top without
-parameters. The unit checkers and the vector monitor bind into RTL modules
-and are left out. The port checker stn_top_chk is bound to tb_top instead,
-whose nets carry the port names. The scoreboard compares every output beat,
+parameters. The unit checkers, the flush checker and the vector monitor reach
+into RTL modules and are left out. The port checker stn_top_chk is bound to
+tb_top instead, whose nets carry the port names. The scoreboard compares every output beat,
 and the memory check compares the final reference buffers, against the
 reference model as in the RTL tests.
 

@@ -5,7 +5,11 @@
 //     .MAX_WIDTH       (MAX_WIDTH),
 //     .SEARCH_RANGE    (SEARCH_RANGE),
 //     .ADDR_WIDTH      (ADDR_WIDTH)
-// ) u_band_chk (.*);
+// ) u_band_chk (
+//     .*,
+//     .ref_wr_valid(u_ref.wr_valid_s1),
+//     .mc_state    (u_mc.state)
+// );
 module stn_band_chk #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
@@ -42,7 +46,12 @@ module stn_band_chk #(
     me_vec_rows,
     band_vec_done,
     mc_in_flight,
-    fq_used
+    fq_used,
+    rd_fill_valid,
+    ref_wr_valid,
+    band_rp_valid,
+    band_rp_eol,
+    mc_state
 );
 
     `include "stn_defs.vh"
@@ -84,6 +93,11 @@ module stn_band_chk #(
     input wire [CNT_W-1:0] band_vec_done;
     input wire [3:0] mc_in_flight;
     input wire [2:0] fq_used;
+    input wire rd_fill_valid;
+    input wire ref_wr_valid;  // write stage of the reference ring
+    input wire band_rp_valid;
+    input wire band_rp_eol;
+    input wire [1:0] mc_state;  // MC walker, 0 is idle
 
     wire [CNT_W-1:0] cur_held = cur_rows_started - cur_released;
     wire [CNT_W-1:0] cur_complete = cur_rows_done - cur_released;
@@ -106,6 +120,22 @@ module stn_band_chk #(
         end
     end
     wire settled = (since_flush == 3'd0) && !regs_flush;
+
+    // Pair rows sent since the last flush. A pair sent in the flush cycle was started
+    // before it, so it is not counted.
+    reg [CNT_W-1:0] rp_sent;
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rp_sent <= {CNT_W{1'b0}};
+        end else if (regs_flush) begin
+            rp_sent <= {CNT_W{1'b0}};
+        end else if (band_rp_valid && band_rp_eol) begin
+            rp_sent <= rp_sent + 1'b1;
+        end
+    end
+
+    wire [CNT_W-1:0] ref_open = ref_rows_started - ref_rows_done;
+    wire [CNT_W-1:0] rp_unsent = ref_rp_started - rp_sent;
 
     // ONE ACCESS PER RAM AND CLOCK
     // A current ring slot k holds a complete row when its count lies in [released, done),
@@ -185,6 +215,37 @@ module stn_band_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) $past(regs_flush) |->
         (ref_rows_started == 0) && (ref_rp_started == 0) && (band_ref_released == 0))
     else $error("flush left reference counts behind");
+
+    // FLUSH
+    // The flush clears the counts of the reference side at once, so nothing that was
+    // fetched or issued before it may still be on its way to one of them.
+    a_flush_ring_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) regs_flush |->
+        !rd_fill_valid && !ref_row_open && !ref_wr_valid && !band_rp_valid)
+    else $error("flush with a reference entry in flight: fill %b, open row %b, write stage %b, pair stage %b",
+                $sampled(rd_fill_valid), $sampled(ref_row_open), $sampled(ref_wr_valid), $sampled(band_rp_valid));
+
+    // The MC walker clears its reference slot only while idle, and the window builder
+    // releases reference rows until the last row of a frame has left.
+    a_flush_band_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) regs_flush |->
+        (mc_state == 2'd0) && (mc_in_flight == 4'd0) && (fq_used == 3'd0))
+    else $error("flush while the band holds a frame: MC walker state %0d, %0d MC blocks, %0d frames queued",
+                $sampled(mc_state), $sampled(mc_in_flight), $sampled(fq_used));
+
+    // A count that a late event advanced after the flush runs ahead of the count it
+    // follows, and the difference wraps.
+    a_ref_rows_open :
+    assert property (@(posedge clk) disable iff (!rst_n) ref_open <= 1)
+    else $error("%0d reference rows open, or a row completed that was not started since the flush", $sampled(ref_open));
+
+    a_ref_pairs_sent :
+    assert property (@(posedge clk) disable iff (!rst_n) rp_unsent <= 1)
+    else $error("reference pairs sent since the flush ran ahead of the pair rows started (%0d)", $sampled(rp_unsent));
+
+    a_ref_release_order :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(ref_complete) <= REF_ROWS)
+    else $error("band_ref_released passed the reference rows completed since the flush (%0d)", $sampled(ref_complete));
 
     // HANDSHAKES
     a_ready_in_row :

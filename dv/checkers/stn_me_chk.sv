@@ -5,7 +5,12 @@
 //     .MAX_WIDTH       (MAX_WIDTH),
 //     .SEARCH_RANGE    (SEARCH_RANGE),
 //     .ADDR_WIDTH      (ADDR_WIDTH)
-// ) u_me_chk (.*);
+// ) u_me_chk (
+//     .*,
+//     .rp_build_valid(u_ref.me_valid_s1),
+//     .me_rp_used    (u_ctrl.me_rp_used),
+//     .me_state      (u_ctrl.me_state)
+// );
 module stn_me_chk #(
     parameter PIXELS_PER_CLOCK = 4,
     parameter MAX_WIDTH        = 4096,
@@ -36,7 +41,13 @@ module stn_me_chk #(
     me_vec_rows,
     band_vec_done,
     me_sad_valid,
-    me_poison
+    me_poison,
+    band_rp_valid,
+    band_rp_eol,
+    rp_build_valid,
+    me_rp_used,
+    me_state,
+    me_pipe_busy
 );
 
     `include "stn_defs.vh"
@@ -66,6 +77,25 @@ module stn_me_chk #(
     input wire [CNT_W-1:0] band_vec_done;
     input wire me_sad_valid;
     input wire me_poison;
+    input wire band_rp_valid;
+    input wire band_rp_eol;
+    input wire rp_build_valid;  // write stage of the reference proxy builder
+    input wire [CNT_W-1:0] me_rp_used;
+    input wire [2:0] me_state;  // row sequencer, 0 is idle
+    input wire me_pipe_busy;
+
+    // Pair rows taken since the last flush. A pair taken in the flush cycle was sent
+    // before it, so it is not counted.
+    reg [CNT_W-1:0] rp_taken;
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rp_taken <= {CNT_W{1'b0}};
+        end else if (regs_flush) begin
+            rp_taken <= {CNT_W{1'b0}};
+        end else if (band_rp_valid && band_rp_eol) begin
+            rp_taken <= rp_taken + 1'b1;
+        end
+    end
 
     wire [CNT_W-1:0] cp_held = me_cp_rows - me_cp_done;
     wire [CNT_W-1:0] cp_ahead = me_cp_rows - me_srch_row;
@@ -74,6 +104,8 @@ module stn_me_chk #(
     wire [CNT_W-1:0] vec_unread = me_vec_rows - band_vec_done;
     wire [CNT_W-1:0] vec_claimed = me_vec_claim - band_vec_done;
     wire [CNT_W-1:0] vec_open = me_vec_claim - me_vec_rows;
+    wire [CNT_W-1:0] rp_unbuilt = rp_taken - me_rp_rows;
+    wire [CNT_W-1:0] rp_unused = me_rp_rows - me_rp_used;
 
     // ONE ACCESS PER RAM AND CLOCK
     genvar s;
@@ -134,6 +166,30 @@ module stn_me_chk #(
     a_rp_done_flush :
     assert property (@(posedge clk) disable iff (!rst_n) $past(regs_flush) |-> (me_rp_done == 0) && (me_rp_rows == 0))
     else $error("flush left reference proxy rows behind");
+
+    // FLUSH
+    // The flush clears the builder and the reference accounting of the sequencer, so
+    // no pair may wait to be counted and no row search may be left to finish.
+    a_flush_builder_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) regs_flush |-> !band_rp_valid && !rp_build_valid)
+    else $error("flush with a reference pair in flight: pair input %b, builder write stage %b",
+                $sampled(band_rp_valid), $sampled(rp_build_valid));
+
+    a_flush_search_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) regs_flush |->
+        (me_state == 3'd0) && !me_pipe_busy && (cp_ahead == 1))
+    else $error("flush while the search is busy: sequencer state %0d, pipeline busy %b, %0d current proxy rows waiting",
+                $sampled(me_state), $sampled(me_pipe_busy), CNT_W'($sampled(cp_ahead) - 1'b1));
+
+    // A count that a late event advanced after the flush runs ahead of the count it
+    // follows, and the difference wraps.
+    a_rp_built :
+    assert property (@(posedge clk) disable iff (!rst_n) rp_unbuilt <= 1)
+    else $error("reference proxy rows built since the flush ran ahead of the pairs taken (%0d)", $sampled(rp_unbuilt));
+
+    a_rp_used :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(rp_unused) <= RPROXY_ROWS)
+    else $error("reference proxy rows searched since the flush ran ahead of the rows built (%0d)", $sampled(rp_unused));
 
     // COMPLETE ROWS ONLY
     a_cp_complete :

@@ -490,3 +490,118 @@ module stn_top_chk #(
   c_reads_at_limit : cover property (@(posedge clk) read_peak == MAX_READS);
 
 endmodule
+
+// Reconfiguration flush, seen from stn_top. Bound only where the units are RTL.
+module stn_top_flush_chk #(
+    parameter PIXELS_PER_CLOCK = 4,
+    parameter MAX_WIDTH        = 4096,
+    parameter MAX_HEIGHT       = 4096,
+    parameter SEARCH_RANGE     = 2,
+    parameter MAX_READS        = 8,
+    parameter ADDR_WIDTH       = 32
+) (
+    clk,
+    rst_n,
+    regs_flush,
+    regs_frame_start,
+    regs_frame_ctx,
+    regs_spec_stop,
+    rd_busy,
+    rd_bad_req,
+    rd_bad_buf,
+    rd_bad_row,
+    wr_bad_ack,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rvalid,
+    m_axi_rready,
+    m_axi_rlast,
+    fetch_rows_started,
+    ref_rows_started
+);
+
+  `include "stn_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic regs_flush;
+  input logic regs_frame_start;
+  input logic regs_frame_ctx;
+  input logic regs_spec_stop;
+  input logic rd_busy;
+  input logic rd_bad_req;
+  input logic rd_bad_buf;
+  input logic [HEIGHT_W-1:0] rd_bad_row;
+  input logic wr_bad_ack;
+  input logic m_axi_arvalid;
+  input logic m_axi_arready;
+  input logic m_axi_rvalid;
+  input logic m_axi_rready;
+  input logic m_axi_rlast;
+  input logic [CNT_W-1:0] fetch_rows_started;  // rows queried by stn_refrd
+  input logic [CNT_W-1:0] ref_rows_started;  // rows started in the reference ring
+
+  // Read bursts between AR and their last beat
+  int unsigned reads_open;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reads_open <= 0;
+    else reads_open <= reads_open + int'(m_axi_arvalid && m_axi_arready) -
+        int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+  end
+
+  // First frame started since the last flush, and no row queried since it
+  logic started;
+  logic first_ctx;
+  logic fresh;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started   <= 1'b0;
+      first_ctx <= 1'b0;
+      fresh     <= 1'b0;
+    end else if (regs_flush) begin
+      started <= 1'b0;
+      fresh   <= 1'b1;
+    end else begin
+      if (regs_frame_start && !started) begin
+        started   <= 1'b1;
+        first_ctx <= regs_frame_ctx;
+      end
+      if (rd_bad_req) fresh <= 1'b0;
+    end
+  end
+
+  wire [CNT_W-1:0] fetch_ahead = fetch_rows_started - ref_rows_started;
+
+  a_flush_reads_done : assert property (@(posedge clk) disable iff (!rst_n)
+      regs_flush |-> !rd_busy && !m_axi_arvalid && reads_open == 0)
+  else $error("flush with a reference read open: rd_busy %b, arvalid %b, %0d bursts outstanding",
+              $sampled(rd_busy), $sampled(m_axi_arvalid), $sampled(reads_open));
+
+  // The flush is decided a clock before regs_flush, after the stop has been high for a
+  // clock. A job is captured two clocks after its frame start and takes the epoch of
+  // that clock, so a frame started in the last three clocks would lose its job or keep
+  // it past the flush.
+  a_flush_after_stop : assert property (@(posedge clk) disable iff (!rst_n)
+      regs_flush |-> regs_spec_stop && $past(regs_spec_stop) && $past(regs_spec_stop, 2) &&
+      !regs_frame_start && !$past(regs_frame_start) && !$past(regs_frame_start, 2))
+  else $error("flush without a settled regs_spec_stop or within three clocks of a frame start");
+
+  // The flush drops the jobs of earlier frames, so the first row queried after it is
+  // row 0 of the buffer of the first frame started after it.
+  a_flush_no_stale_query : assert property (@(posedge clk) disable iff (!rst_n)
+      rd_bad_req |-> started && (!fresh || (rd_bad_buf == first_ctx && rd_bad_row == 0)))
+  else $error("reference row query after the flush: frame started %b, buffer %0d, row %0d",
+              $sampled(started), $sampled(rd_bad_buf), $sampled(rd_bad_row));
+
+  a_bad_ack_open : assert property (@(posedge clk) disable iff (!rst_n)
+      wr_bad_ack |-> rd_bad_req)
+  else $error("bad-row answer without an open query");
+
+  // Rows queried and not yet started in the ring: one in its query, MAX_READS waiting
+  // for data and one in the fill register once its last entry has left the queue.
+  a_fetch_rows_ahead : assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_ahead <= MAX_READS + 1)
+  else $error("the reference ring started a row that was not queried since the flush (%0d ahead)",
+              $sampled(fetch_ahead));
+
+endmodule
