@@ -217,7 +217,8 @@ Ordering
   the ring by then, and a job never reads past row H − 1.
 - A speculative job, whose target frame has not started, stops taking rows when
   ``regs_spec_stop`` rises. Rows already started finish, ``rd_busy`` falls when
-  the last of their entries has been taken, and the flush then drops the job.
+  the last of their entries has been taken, ``ref_busy`` falls when the band
+  and the proxy builder have counted it, and the flush then drops the job.
 - Jobs are served in order, and R data returns in order, so the rows in flight
   leave the unpack stage in the order the band counts them.
 

@@ -108,19 +108,6 @@ module stn_band_chk #(
     wire [CNT_W-1:0] rp_held = ref_rp_started - me_rp_done;
     wire [CNT_W-1:0] vec_unread = me_vec_rows - band_vec_done;
 
-    // The motion search clears its reference count a few clocks after the flush.
-    reg [2:0] since_flush;
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            since_flush <= 3'd0;
-        end else if (regs_flush) begin
-            since_flush <= 3'd4;
-        end else if (since_flush != 3'd0) begin
-            since_flush <= since_flush - 3'd1;
-        end
-    end
-    wire settled = (since_flush == 3'd0) && !regs_flush;
-
     // Pair rows sent since the last flush. A pair sent in the flush cycle was started
     // before it, so it is not counted.
     reg [CNT_W-1:0] rp_sent;
@@ -192,11 +179,11 @@ module stn_band_chk #(
     else $error("%0d current proxy rows started without credit", cp_held);
 
     a_ref_held :
-    assert property (@(posedge clk) disable iff (!rst_n || !settled) (int'(ref_held) <= REF_ROWS) && (int'(ref_complete) <= REF_ROWS))
+    assert property (@(posedge clk) disable iff (!rst_n) (int'(ref_held) <= REF_ROWS) && (int'(ref_complete) <= REF_ROWS))
     else $error("reference ring holds %0d rows", ref_held);
 
     a_rp_held :
-    assert property (@(posedge clk) disable iff (!rst_n || !settled) int'(rp_held) <= RPROXY_ROWS)
+    assert property (@(posedge clk) disable iff (!rst_n) int'(rp_held) <= RPROXY_ROWS)
     else $error("%0d reference proxy rows started without credit", rp_held);
 
     a_vec_done :

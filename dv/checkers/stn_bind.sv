@@ -18,7 +18,8 @@ bind stn_top stn_top_flush_chk #(
     .*,
     .rst_n             (rst_sync_n),
     .fetch_rows_started(u_refrd.rows_started),
-    .ref_rows_started  (u_band.ref_rows_started)
+    .ref_rows_started  (u_band.ref_rows_started),
+    .regs_ctx_busy     (u_regs.ctx_busy)
 );
 
 // VECTOR MONITOR

@@ -569,7 +569,9 @@ module stn_top_flush_chk #(
     m_axi_rready,
     m_axi_rlast,
     fetch_rows_started,
-    ref_rows_started
+    ref_rows_started,
+    ref_busy,
+    regs_ctx_busy
 );
 
   `include "stn_defs.vh"
@@ -592,6 +594,8 @@ module stn_top_flush_chk #(
   input logic m_axi_rlast;
   input logic [CNT_W-1:0] fetch_rows_started;  // rows queried by stn_refrd
   input logic [CNT_W-1:0] ref_rows_started;  // rows started in the reference ring
+  input logic ref_busy;
+  input logic [NUM_CTX-1:0] regs_ctx_busy;
 
   // Read bursts between AR and their last beat
   int unsigned reads_open;
@@ -651,6 +655,11 @@ module stn_top_flush_chk #(
 
   // Rows queried and not yet started in the ring: one in its query, MAX_READS waiting
   // for data and one in the fill register once its last entry has left the queue.
+  // A reconfiguring frame whose flush waits only for the last fetched entries to be
+  // counted, the case that a flush on rd_busy alone gets wrong
+  c_flush_held_by_ref : cover property (@(posedge clk) disable iff (!rst_n)
+      regs_spec_stop && $past(regs_spec_stop) && regs_ctx_busy == '0 && !rd_busy && ref_busy);
+
   a_fetch_rows_ahead : assert property (@(posedge clk) disable iff (!rst_n)
       fetch_ahead <= MAX_READS + 1)
   else $error("the reference ring started a row that was not queried since the flush (%0d ahead)",
