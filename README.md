@@ -360,7 +360,9 @@ routed layout:
 The sign-off run was one call of `make pnr-hdr` from an empty build folder on the RTL of commit
 5143bf1, with the common output cell, table registers and APB access. It took 32 minutes on 8
 cores shared with other jobs, 13.8 of them in the layout flow, and every one of its 263 data
-ports has a minimum and a maximum delay. The synthesis inside it, with the units, the ring,
+ports has a minimum and a maximum delay. The same call on commit 67852e0, whose HDR merge RTL is
+unchanged, gave the same figures and passed the same checks, and its clock reaches the register
+clock pins 271 to 334 ps after `clk` at WC and 159 to 210 ps after it at BC. The synthesis inside it, with the units, the ring,
 FIFO, reciprocal and ratio cells and the merge lanes kept whole, reports 104,567 cells (21,958
 registers) and a worst slack of +516 ps. The same call ran every check below.
 
