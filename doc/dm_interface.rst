@@ -62,7 +62,10 @@ behind the ports see the edge later by the insertion delay of the clock tree.
 Compared with timing against ``clk``, every input path therefore gains that
 delay and every output path loses it. Neighbouring registers clocked in
 balance with this block's registers, rather than with its ``clk`` pin, leave
-every input path that much less time than the layout was timed with.
+every input path that much less time than the layout was timed with. In the
+sign-off layout (``make pnr-dm``) the clock reaches the register clock pins
+520 to 609 ps after ``clk`` at the WC corner and 311 to 382 ps after it at
+the BC corner.
 
 Reset
 -----

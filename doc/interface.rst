@@ -98,7 +98,10 @@ behind the ports see the edge later by the insertion delay of the clock tree.
 Compared with timing against ``clk``, every input path therefore gains that
 delay and every output path loses it. Neighbouring registers clocked in
 balance with this block's registers, rather than with its ``clk`` pin, leave
-every input path that much less time than the layout was timed with.
+every input path that much less time than the layout was timed with. In the
+sign-off layout (``make pnr``) the clock reaches the register clock pins
+488 to 595 ps after ``clk`` at the WC corner and 293 to 368 ps after it at
+the BC corner.
 
 Reset
 -----
