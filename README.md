@@ -309,8 +309,10 @@ The sign-off run was one call of `make pnr-dm` from an empty build folder on the
 3c80464, with the common output cell, APB access and table registers. It took 57 minutes on 8
 cores shared with other layouts and test runs, 36.7 of them in the layout flow, and every one of
 its 291 data ports has a minimum and a maximum delay. The same call ran every check below. The
-run before the common cells, on the RTL of commit 4bc4282, had +719.1 and +46.7 ps at WC and
-+1,599.0 and +14.9 ps at BC on 632,603 cells.
+same call on commit 67852e0, whose demosaic RTL is unchanged, gave the same figures and passed
+the same checks, and its clock reaches the register clock pins 520 to 609 ps after `clk` at WC
+and 311 to 382 ps after it at BC. The run before the common cells, on the RTL of commit
+4bc4282, had +719.1 and +46.7 ps at WC and +1,599.0 and +14.9 ps at BC on 632,603 cells.
 
 | Sign-off check | Result | Measured by |
 |---|---|---|
