@@ -143,31 +143,34 @@ routed layout, in ps. Measured by ``make pnr`` (``PNR_LAYOUT=units``) and
 ======================== ============================= =============================
 Figure                   units (sign-off)              default (flat)
 ======================== ============================= =============================
-Cells, without fill      536,108                       519,477
-Hold buffers             63,969                        66,005
+Cells, without fill      542,727                       519,477
+Hold buffers             63,063                        66,005
 Macros                   57                            57
-Cell area                227,873 µm² (macros 159,152)  226,139 µm² (macros 159,152)
-Die                      490,577 µm²                   486,388 µm²
-Utilization              47.0%                         47.1%
+Cell area                228,083 µm² (macros 159,152)  226,139 µm² (macros 159,152)
+Die                      490,679 µm²                   486,388 µm²
+Utilization              47.1%                         47.1%
 Router DRC violations    0                             0
-Unrouted nets            0 of 543,769                  0 of 527,586
+Unrouted nets            0 of 543,579                  0 of 527,586
 Data ports with min and  587 of 587                    587 of 587
 max delays
-WC setup, hold slack     +511.1, +51.9                 +419.9, +52.4
-BC setup, hold slack     +1,565.0, +10.4               +1,383.0, +13.4
+WC setup, hold slack     +706.5, +37.2                 +419.9, +52.4
+BC setup, hold slack     +1,574.0, +15.8               +1,383.0, +13.4
 Failing endpoints        0                             0
-Flow time                48.9 min                      16.8 min
+Flow time                30.5 min                      16.8 min
 ======================== ============================= =============================
 
 The ``units`` layout ran once through ``make pnr`` from an empty build
-folder on the RTL of commit 945d13d, where stn_regs instances the common APB
-access and table register cells and the ingress has its pixel width
-parameter and pad mark, and the report check and every sign-off check passed
-in that run. It took 67 minutes on 8 cores shared with two other layouts
-and test runs, which is why its flow time is three times that of earlier
-runs. The worst setup path at WC and the worst hold path at BC both start at
-the reset synchronizer. The temporal blend's 12-bit alpha came after that
-run and has not been laid out. The same layout on the RTL with the ingress's two
+folder on the RTL of commit 7993744, where the reconfiguration flush waits for
+``ref_busy`` and the temporal blend keeps a 12-bit alpha, and the report check
+and every sign-off check passed in that run. It took 65 minutes on 8 cores
+shared with another layout and test runs. The worst setup path at WC and the
+worst hold path at BC both start at the reset synchronizer. The clock reaches
+the register clock pins 488 to 595 ps after the clock port at WC and 293 to
+368 ps at BC. The wider blend product of stn_tnr's lanes makes each lane's
+proof against the RTL take 280 to 315 s, where the 8-bit alpha took 24 to
+31 s. The run before, on the RTL of commit 945d13d with the common APB access
+and table register cells, had 536,108 cells and +511.1 and +51.9 ps at WC,
++1,565.0 and +10.4 ps at BC. The same layout on the RTL with the ingress's two
 pairing controls (commit cf574d9) had 542,264 cells and +639.4 and +51.1 ps
 at WC, +1,366.0 and +11.0 ps at BC. The first call on that RTL, with a 2 µm
 halo, stopped in global routing: 5,153 nets had to cross a group of the

@@ -243,27 +243,28 @@ the routed layout:
 
 | Layout | Corner | Setup slack | Hold slack | Cells (without fill) | Cell area | Macros | Router DRC | Unrouted nets | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| units (sign-off) | WC | +511.1 ps | +51.9 ps | 536,108 | 227,873 µm² | 57 | 0 | 0 | `make pnr` |
-| units (sign-off) | BC | +1,565.0 ps | +10.4 ps | | | | | | `make pnr` |
+| units (sign-off) | WC | +706.5 ps | +37.2 ps | 542,727 | 228,083 µm² | 57 | 0 | 0 | `make pnr` |
+| units (sign-off) | BC | +1,574.0 ps | +15.8 ps | | | | | | `make pnr` |
 | default (flat), earlier RTL | WC | +419.9 ps | +52.4 ps | 519,477 | 226,139 µm² | 57 | 0 | 0 | `make pnr PNR_LAYOUT=default` |
 | default (flat), earlier RTL | BC | +1,383.0 ps | +13.4 ps | | | | | | `make pnr PNR_LAYOUT=default` |
 
 `units` is the sign-off layout, and the flat `default` layout is kept for comparison only: it ran
 on the RTL before the spatial filter was split and was not repeated. The sign-off run was one call
-of `make pnr` from an empty build folder on the RTL of commit 945d13d, where stn_regs takes the
-common APB access and table register cells and the shared ingress its pixel width parameter and
-pad mark, unused in `stn_top`. It took 67 minutes on 8 cores shared with two other layouts and
-test runs, 48.9 of them in the layout flow, and every one of its 587 data ports has a minimum and
-a maximum delay. The same call ran every check below. The run before the common cells, on the
-RTL of commit cf574d9 with the ingress's pairing controls, had +639.4 and +51.1 ps at WC and
-+1,366.0 and +11.0 ps at BC on 542,264 cells, and the release layout before the ingress change
+of `make pnr` from an empty build folder on the RTL of commit 7993744, where the reconfiguration
+flush also waits for the last fetched reference entries to be counted and the temporal blend
+keeps a 12-bit alpha. It took 65 minutes on 8 cores shared with another layout and test runs,
+30.5 of them in the layout flow, and every one of its 587 data ports has a minimum and a maximum
+delay. The clock reaches the register clock pins 488 to 595 ps after `clk` at WC and 293 to 368
+ps after it at BC. The same call ran every check below. The run before, on the RTL of commit
+945d13d with the common APB access and table register cells, had +511.1 and +51.9 ps at WC and
++1,565.0 and +10.4 ps at BC on 536,108 cells, and the release layout before the ingress change
 (commit fdd1a7d) had +400.3 and +40.8 ps at WC and +1,507.0 and +15.5 ps at BC on 521,426
 cells.
 
 | Sign-off check | Result | Measured by |
 |---|---|---|
-| Routed `units` netlist against its synthesized netlist | proved (35 s) | `make pnr` (pnr-lec-routed) |
-| Synthesized `units` netlist against the RTL, module by module | every job proved (exit 0): the 25 variants of the spatial filter's tap (2 to 28 s each), its normalization (12 s), its lane with taps and normalization as boxes (23 s), stn_snr with its lanes as boxes (8 s), the 4 lane variants of stn_tnr (24 to 31 s) and stn_tnr with its lanes as boxes (4 s), stn_regs (17 s), stn_ingress (2 s), stn_band (62 s), stn_me (37 s), stn_wr (20 s), stn_refrd (3 s) and the logic around the units (1 s) | `make pnr` (pnr-lec-rtl) |
+| Routed `units` netlist against its synthesized netlist | proved (32 s) | `make pnr` (pnr-lec-routed) |
+| Synthesized `units` netlist against the RTL, module by module | every job proved (exit 0): the 25 variants of the spatial filter's tap (2 to 10 s each), its normalization (10 s), its lane with taps and normalization as boxes (19 s), stn_snr with its lanes as boxes (10 s), the 4 lane variants of stn_tnr (280 to 315 s) and stn_tnr with its lanes as boxes (3 s), stn_regs (14 s), stn_ingress (2 s), stn_band (62 s), stn_me (36 s), stn_wr (19 s), stn_refrd (3 s) and the logic around the units (1 s) | `make pnr` (pnr-lec-rtl) |
 | smoke_small on the routed `units` netlist | passed | `make pnr` (pnr-gls) |
 | Control outputs known from the first cycle after reset, started from X, on the routed netlist | passed, 2,349 cycles checked, none unknown | `make pnr` (pnr-gls) |
 | smoke_small and the X-start check on the flat netlist of `make synth`, release RTL before the ingress change | passed, 2,349 cycles checked, none unknown | `make gls`, `make xstart` |
@@ -279,8 +280,8 @@ worst endpoints. The estimate varies from run to run (between 11 and 318 ps over
 runs of this release), because the tool builds adders only as fast as the clock needs. These
 `make synth` figures are of the release RTL before the ingress change. The synthesis inside
 `make pnr` on the current RTL, with the units and the spatial filter's pieces kept whole, reports
-387,463 cells (82,310 registers) and a worst slack of +371 ps, on a tap of the spatial filter,
-with the layout estimate met by 749 ps. The spatial filter is most of the area (157 multipliers
+387,615 cells (82,326 registers) and a worst slack of +324 ps, on the blend product of a
+temporal blend lane (`u_tnr.g_lane[3].u_lane.product_q`), with the layout estimate met by 700 ps. The spatial filter is most of the area (157 multipliers
 per pixel, 628 per clock).
 
 ### Demosaic (stn_dm_top)
@@ -421,12 +422,14 @@ clone, with all of the above passing.
 
 Release 1.0 of `stn_top` is declared. Since then its register file has taken the common APB
 access and table register cells, and the shared ingress the HDR merge's pairing controls, a pixel
-width parameter and a pad mark, unused in `stn_top`. The sign-off call of `make pnr` above ran
-again on that RTL: layout, routing, timing at both corners, port delays, the proof of the routed
-netlist against its synthesized netlist, the module-by-module proof of that netlist against the
-RTL, the gate-level test and the X-start check all pass, and its tests pass in `make test`.
-The temporal blend's 12-bit alpha came after that run, and the layout and its checks have not
-been repeated on it.
+width parameter and a pad mark, unused in `stn_top`. The reconfiguration flush now also waits
+until the band and the proxy builder have counted the last fetched reference entry, which mends
+wrong blended frames and reads left outstanding after a flush that met that entry, and the
+temporal blend keeps a 12-bit alpha, so the accuracy target also holds for motion tables that end
+above zero. The sign-off call of `make pnr` above ran on that RTL: layout, routing, timing at
+both corners, port delays, the proof of the routed netlist against its synthesized netlist, the
+module-by-module proof of that netlist against the RTL, the gate-level test and the X-start check
+all pass, and its tests pass in `make test`.
 
 Release 1.0 of the demosaic `stn_dm_top` is declared. Its output stage, APB access and table
 registers have since become common cells, and the sign-off call of `make pnr-dm` above ran again
