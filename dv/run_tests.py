@@ -4,8 +4,11 @@ import concurrent.futures
 import contextlib
 import fcntl
 import fnmatch
+import functools
 import glob
 import hashlib
+import heapq
+import itertools
 import json
 import os
 import re
@@ -13,7 +16,9 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
+from select import select as wait_readable
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build")
@@ -445,6 +450,84 @@ def param_words(recipe, params):
             if DEFAULT_BUILD.get(k) != v]
 
 
+# SCHEDULING
+class JobSlots:
+    """Slots of make's jobserver, when make passes one, so that the phases of make ci share
+    one budget of cores. Without one, the pool size alone limits the parallel steps."""
+
+    OWN = "own"
+    LOCAL = "local"
+
+    def __init__(self):
+        self.own = True
+        self.lock = threading.Lock()
+        self.fifo = None
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match and os.path.exists(match.group(1)):
+            self.fifo = os.open(match.group(1), os.O_RDWR | os.O_NONBLOCK)
+
+    def take(self):
+        """A free slot, or None. The slot that started this process is used first."""
+        with self.lock:
+            if self.own:
+                self.own = False
+                return self.OWN
+        if self.fifo is None:
+            return self.LOCAL
+        try:
+            return os.read(self.fifo, 1) or None
+        except BlockingIOError:
+            return None
+
+    def give(self, token):
+        if token == self.OWN:
+            with self.lock:
+                self.own = True
+        elif token != self.LOCAL:
+            os.write(self.fifo, token)
+
+
+def schedule(jobs, slots, steps, finished=None):
+    """Run (priority, step) pairs, the highest priority first, each on a slot of its own.
+    finished gets each step's result and may return further steps."""
+    queue = []
+    order = itertools.count()
+
+    def push(pairs):
+        for priority, step in pairs or []:
+            heapq.heappush(queue, (-priority, next(order), step))
+
+    push(steps)
+    wake_read, wake_write = os.pipe()
+    running = {}
+    try:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+            while queue or running:
+                while queue and len(running) < jobs:
+                    token = slots.take()
+                    if token is None:
+                        break
+                    future = pool.submit(heapq.heappop(queue)[2])
+                    running[future] = token
+                    future.add_done_callback(lambda _: os.write(wake_write, b"."))
+
+                # Sleep until a step ends or, with steps waiting, the jobserver has a slot
+                waits = [wake_read]
+                if queue and len(running) < jobs and slots.fifo is not None:
+                    waits.append(slots.fifo)
+                if wake_read in wait_readable(waits, [], [])[0]:
+                    os.read(wake_read, 4096)
+                for future in [f for f in running if f.done()]:
+                    slots.give(running.pop(future))
+                    if finished:
+                        push(finished(future.result()))
+    finally:
+        for token in running.values():
+            slots.give(token)
+        os.close(wake_read)
+        os.close(wake_write)
+
+
 # RUNS
 def guarded(step, *args):
     """A step that raises marks its test failed instead of stopping the run"""
@@ -560,32 +643,40 @@ def main():
         return 1
     print("%d tests on %s, %d jobs" % (len(tests), sim, args.jobs), flush=True)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        list(pool.map(lambda t: guarded(prepare, t), tests))
+    slots = JobSlots()
+    schedule(args.jobs, slots, [(0, functools.partial(guarded, prepare, t)) for t in tests])
 
     # One compile per build, shared by every test that needs it
     groups = {}
     for test in tests:
         if not test.status:
             groups.setdefault(build_name(sim, test), []).append(test)
-    compile_jobs = max(1, min(len(groups), args.jobs))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=compile_jobs) as pool:
-        per_build = max(2, -(-2 * args.jobs // compile_jobs))
-        for name, build_dir, error in pool.map(lambda g: compile_build(sim, recipe, per_build, g),
-                                               groups.values()):
-            for test in groups[name]:
-                test.build_dir = build_dir
-                if error:
-                    test.status, test.detail = "FAIL", error
+    per_build = max(2, -(-2 * args.jobs // max(1, min(len(groups), args.jobs))))
+    ran = []
 
-    # Costliest cases first, so a long case does not start last and set the length of the run
-    runnable = sorted((t for t in tests if not t.status), key=case_cost, reverse=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(guarded, run_test, sim, recipe, t) for t in runnable]
-        for future in concurrent.futures.as_completed(futures):
-            report(future.result())
+    # A build's runs start as soon as it is compiled. The build of the costliest case
+    # compiles first and that case runs first, so a long case does not start last and
+    # set the length of the run.
+    def finished(result):
+        if isinstance(result, Test):
+            report(result)
+            return []
+        name, build_dir, error = result
+        for test in groups[name]:
+            test.build_dir = build_dir
+            if error:
+                test.status, test.detail = "FAIL", error
+        runs = [t for t in groups[name] if not t.status]
+        ran.extend(runs)
+        return [(case_cost(t), functools.partial(guarded, run_test, sim, recipe, t)) for t in runs]
+
+    compiles = []
+    for group in groups.values():
+        step = functools.partial(compile_build, sim, recipe, per_build, group)
+        compiles.append((max(case_cost(t) for t in group), step))
+    schedule(args.jobs, slots, compiles, finished)
     for test in tests:
-        if test not in runnable:
+        if test not in ran:
             report(test)
 
     passed = sum(1 for t in tests if t.status == "PASS")
