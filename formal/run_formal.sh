@@ -57,11 +57,30 @@ for file in ${1:-*.sby}; do
     done
 done
 
+# Under make ci the phases share make's jobserver. The first task runs on this script's own
+# slot, and while that one runs, every other task waits for a slot and hands it back at its end.
+fifo=$(sed -n 's/.*--jobserver-auth=fifo:\([^ ]*\).*/\1/p' <<<"${MAKEFLAGS:-}")
+if [ -p "$fifo" ]; then
+    exec {slots}<>"$fifo"
+else
+    fifo=
+fi
+own=
+
 for entry in "${tasks[@]}"; do
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
         wait -n
     done
-    run_task $entry &
+    if [ -n "$fifo" ] && jobs -rp | grep -qx "${own:-none}"; then
+        read -r -N 1 -u "$slots" token
+        (
+            run_task $entry
+            printf '%s' "$token" >&"$slots"
+        ) &
+    else
+        run_task $entry &
+        own=$!
+    fi
 done
 wait
 

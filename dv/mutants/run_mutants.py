@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of the design and run the test that should catch it."""
 import argparse
-import concurrent.futures
 import csv
+import functools
 import os
 import re
 import shutil
@@ -12,6 +12,8 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 HERE = os.path.join(ROOT, "dv", "mutants")
 WORK = os.path.join(ROOT, "build", "mutants")
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from run_tests import JobSlots, schedule  # noqa: E402
 RESULT_LINE = re.compile(r"^(PASS|FAIL|KNOWN FAIL)\s+(\S+)\s+[\d.]+ s(?:: (.*))?$")
 
 
@@ -167,8 +169,9 @@ def main():
     parser.add_argument("--units", default=os.path.join(HERE, "enabled_units.txt"),
                         help="file naming the units whose mutants run")
     parser.add_argument("--sim", default=None, help="simulator recipe (the runner's default when left out)")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
-                        help="rows run at once, or with --sweep, tests run at once")
+    parser.add_argument("--jobs", type=int, default=None,
+                        help="rows run at once, or with --sweep, tests run at once (half the cores, or "
+                             "every core when make's jobserver sets the pace)")
     parser.add_argument("--sweep", action="store_true",
                         help="run each mutant against the whole CI list and name every test that kills it")
     parser.add_argument("--tests", action="append", default=[], metavar="PATTERN",
@@ -184,35 +187,48 @@ def main():
             raise SystemExit("not in the table or not enabled: %s" % " ".join(sorted(unknown)))
         rows = [row for row in rows if row["id"] in args.ids]
     os.makedirs(WORK, exist_ok=True)
+    slots = JobSlots()
+    jobs = args.jobs or max(1, (os.cpu_count() or 2) // (1 if slots.fifo is not None else 2))
     if args.sweep:
-        return sweep(rows, args.tests, args.sim, args.jobs)
+        return sweep(rows, args.tests, args.sim, jobs)
 
     waivers = read_waivers(os.path.join(HERE, "waivers.tsv"))
     if len(waivers) > 2 or not all(reason.strip() for reason in waivers.values()):
         raise SystemExit("waivers.tsv: at most two rows, each with a reason")
     proofs = read_equivalent(os.path.join(HERE, "equivalent.tsv"))
-    passed = failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, detail in pool.map(lambda r: run(r, args.sim, 2), rows):
-            note = detail
-            ok = outcome == "killed"
-            if outcome == "survived" and row["id"] in proofs:
-                script, result = proofs[row["id"]]
-                # The proof is not rerun here, but its script has to be there to rerun.
-                ok = os.path.isfile(os.path.join(ROOT, script))
-                outcome = "equivalent"
-                note = "%s: %s" % (script, result) if ok else "proof script %s is missing" % script
-            elif outcome == "survived" and row["id"] in waivers:
-                ok = True
-                outcome = "waived"
-                note = waivers[row["id"]]
-            label = "PASS" if ok else "FAIL"
-            print("%-4s %-4s %-10s %-22s %s:%s %s" % (label, row["id"], outcome, row["test"], row["file"],
-                                                      row["line"], note), flush=True)
-            passed += ok
-            failed += not ok
-    print("%d passed, %d failed" % (passed, failed))
-    return 1 if failed else 0
+    verdicts = []
+    ended = {}
+
+    # Rows run as slots come free and are printed in table order
+    def finished(result):
+        ended[result[0]["id"]] = result
+        while len(verdicts) < len(rows) and rows[len(verdicts)]["id"] in ended:
+            verdicts.append(judge(*ended.pop(rows[len(verdicts)]["id"]), proofs, waivers))
+
+    steps = [(0, functools.partial(run, row, args.sim, 2)) for row in rows]
+    schedule(jobs, slots, steps, finished)
+    passed = verdicts.count(True)
+    print("%d passed, %d failed" % (passed, len(verdicts) - passed))
+    return 0 if all(verdicts) else 1
+
+
+def judge(row, outcome, detail, proofs, waivers):
+    note = detail
+    ok = outcome == "killed"
+    if outcome == "survived" and row["id"] in proofs:
+        script, result = proofs[row["id"]]
+        # The proof is not rerun here, but its script has to be there to rerun.
+        ok = os.path.isfile(os.path.join(ROOT, script))
+        outcome = "equivalent"
+        note = "%s: %s" % (script, result) if ok else "proof script %s is missing" % script
+    elif outcome == "survived" and row["id"] in waivers:
+        ok = True
+        outcome = "waived"
+        note = waivers[row["id"]]
+    label = "PASS" if ok else "FAIL"
+    print("%-4s %-4s %-10s %-22s %s:%s %s" % (label, row["id"], outcome, row["test"], row["file"],
+                                              row["line"], note), flush=True)
+    return ok
 
 
 if __name__ == "__main__":
