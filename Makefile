@@ -48,8 +48,37 @@ INGRESS_FILES   := rtl/common/stn_fifo.v rtl/units/stn_ingress.v
 
 all: lint test elab
 
-# The README's test command: everything CI runs
-ci: lint test elab coverage formal mutants
+# The README's test command: everything CI runs. The phases run side by side on one budget of
+# job slots, make's jobserver, from which the test, coverage, proof and mutant runners take a slot
+# for each simulation, compile, proof or mutant. Each phase's output is printed whole as it ends.
+CI_PHASES := lint test elab coverage formal mutants
+CI_JOBS   ?= $(shell nproc)
+CI_LOGS   := $(BUILD)/ci
+.PHONY: $(addprefix ci-,$(CI_PHASES))
+
+ci:
+	@rm -rf $(CI_LOGS)
+	@mkdir -p $(CI_LOGS)
+	@date +%s > $(CI_LOGS)/start
+	@$(MAKE) --no-print-directory -j$(CI_JOBS) --output-sync=target $(addprefix ci-,$(CI_PHASES)) || true
+	@echo
+	@passed=0; failed=0; \
+	for phase in $(CI_PHASES); do \
+	  code=; seconds=; read -r code seconds 2>/dev/null < $(CI_LOGS)/$$phase.status; \
+	  if [ "$$code" = 0 ]; then passed=$$((passed + 1)); result=passed; \
+	  else failed=$$((failed + 1)); result="FAILED (exit $${code:-none})"; fi; \
+	  printf 'ci: %-9s %-18s %5s s\n' $$phase "$$result" "$${seconds:--}"; \
+	done; \
+	echo "ci: $$(( $$(date +%s) - $$(cat $(CI_LOGS)/start) )) s on $(CI_JOBS) job slots, logs in build/ci"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ "$$failed" -eq 0 ]
+
+# One phase, its output kept in build/ci and its exit code and seconds in a status file
+$(addprefix ci-,$(CI_PHASES)): ci-%:
+	@start=$$(date +%s); $(MAKE) --no-print-directory $* > $(CI_LOGS)/$*.log 2>&1; \
+	  echo "$$? $$(( $$(date +%s) - start ))" > $(CI_LOGS)/$*.status
+	@echo "==== make $* (exit $$(cut -d' ' -f1 $(CI_LOGS)/$*.status))"
+	@cat $(CI_LOGS)/$*.log
 
 lint: lint-verilator lint-slang
 
