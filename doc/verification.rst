@@ -482,6 +482,10 @@ that case at seed N as the test ``<case>:seedN``. For each test it:
 #. runs the simulation with the case's plusargs and a fixed seed,
 #. runs the ``measure`` list of config.json through targets.py.
 
+Compiles and runs share one queue. The build of the costliest case compiles
+first, and each test runs as soon as its build is ready, the costliest first.
+Under ``make ci`` every step takes a job slot from make's jobserver.
+
 It prints one line per test and ends with ``N passed, N failed``. A test
 listed in dv/tests/known_failing.txt still runs and is reported as a known
 failure, which does not fail the run.
@@ -810,10 +814,15 @@ such as unused state encodings and the one-pixel-per-clock arm of a
 Line coverage makes Verilator report MULTIDRIVEN on a function of the band
 fetch and UNOPTFLAT on a generate loop of the window builder, which the plain
 build does not report. The coverage recipe waives both, because lint runs on
-the plain build. It also compiles the model without optimization, because
-the instrumented top level took from twenty minutes to over an hour per build
-at ``-Os`` on a loaded machine, while the whole run takes about five minutes
-at ``-O0``.
+the plain build.
+
+The builds of the block-level cases are compiled at ``-O1`` and those of the
+unit testbenches at ``-O0``. A unit testbench runs for seconds, so its compile
+dominates and ``-O0`` compiles fastest. A case runs for minutes: the tone
+mapper's default build took 121 CPU seconds to compile at ``-O1`` against 78 at
+``-O0``, and ltm_long_stalls then ran in 132 s instead of 836 s. At ``-Os`` the
+same build took 200 s to compile and the case 100 s to run. The coverage file of
+ltm_long_stalls is byte for byte the same at all three levels.
 
 ``--commit REV`` measures a commit exported to ``build/cov/src`` instead of
 the working tree, and ``--report-only`` redoes the merge and the summary.

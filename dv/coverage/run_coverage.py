@@ -80,8 +80,17 @@ def run_tests(tree, args):
         shutil.rmtree(dat_dir, ignore_errors=True)
     os.makedirs(dat_dir, exist_ok=True)
     results = {}
+    plain_compile = runner.compile_build
     plain_run = runner.run_test
     plain_report = runner.report
+
+    # A case runs for minutes, and -O1 runs it about six times as fast as -O0. A unit bench
+    # runs for seconds, so its build stays at -O0, which compiles fastest. The level of the
+    # C++ compile changes no count in the coverage files.
+    def compile_build(sim, shared, jobs, tests):
+        level = "-O1" if tests[0].kind == "case" else "-O0"
+        words = [word.replace("{opt_fast}", level) for word in shared["compile"]]
+        return plain_compile(sim, dict(shared, compile=words), jobs, tests)
 
     # The runner loads recipes from its own folder only and gives every run the same
     # coverage file, so both are patched here. Failed runs count for nothing.
@@ -98,6 +107,7 @@ def run_tests(tree, args):
 
     runner.SIMS = os.path.join(WORK, "sim")
     runner.load_recipe = lambda name: recipe
+    runner.compile_build = compile_build
     runner.run_test = run_test
     runner.report = report
     sys.argv = ["run_tests.py", "--sim", "verilator_cov", "--list", os.path.abspath(args.list),
