@@ -13,7 +13,8 @@ the assumptions do not block the design.
 
 ``formal/run_formal.sh`` runs every task and prints one line per task and a
 count of passes and failures. The tasks run side by side, one per core, each
-in its own folder. A task that times out (120 s), errors, ends undecided or
+in its own folder. Under ``make ci`` each task takes a job slot from make's
+jobserver, which the other phases share. A task that times out (120 s), errors, ends undecided or
 leaves no result counts as failed. The same properties are written as concurrent
 assertions in the simulation checkers ``stn_formal_fifo_chk``,
 ``stn_formal_ar_chk`` and ``stn_formal_wr_chk`` (``dv/checkers/stn_formal_chk.sv``)

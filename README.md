@@ -207,6 +207,10 @@ The test command is `make ci`, which runs:
 - `make formal`: the SymbiYosys proofs of `formal/`;
 - `make mutants`: the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL.
 
+The six phases run side by side on one job slot per core (`CI_JOBS`), which the runners share
+through make's jobserver. Each phase's output is kept in `build/ci/` and printed whole when the
+phase ends, and `make ci` ends with a line per phase and the count of passed and failed phases.
+
 Outside CI:
 
 - `make synth`, `make synth-dm`, `make synth-hdr` and `make synth-ltm` synthesize the default
