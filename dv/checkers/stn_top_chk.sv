@@ -661,7 +661,7 @@ module stn_top_flush_chk #(
       regs_spec_stop && $past(regs_spec_stop) && regs_ctx_busy == '0 && !rd_busy && ref_busy);
 
   a_fetch_rows_ahead : assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_ahead <= MAX_READS + 1)
+      int'(fetch_ahead) <= MAX_READS + 1)
   else $error("the reference ring started a row that was not queried since the flush (%0d ahead)",
               $sampled(fetch_ahead));
 

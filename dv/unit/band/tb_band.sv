@@ -51,6 +51,7 @@ module tb_band #(
     wire  [2*ENTRY_W-1:0]   band_rp_data;
     wire                    band_rp_eol;
     wire                    band_rp_poison;
+    wire                    band_ref_busy;
     logic [CNT_W-1:0]       me_rp_done;
     wire  [BLOCK_AW:0]      band_vec_raddr;
     logic [VEC_ENTRY_W-1:0] me_vec_rdata;
@@ -97,6 +98,7 @@ module tb_band #(
         .band_rp_data     (band_rp_data),
         .band_rp_eol      (band_rp_eol),
         .band_rp_poison   (band_rp_poison),
+        .band_ref_busy    (band_ref_busy),
         .me_rp_done       (me_rp_done),
         .band_vec_raddr   (band_vec_raddr),
         .me_vec_rdata     (me_vec_rdata),
@@ -602,6 +604,10 @@ module tb_band #(
         if (rp_k == epr - 1 && band_rp_poison !== (ref_bad[img][2*rp_p] | ref_bad[img][2*rp_p+1])) begin
             ok = 1'b0;
             why = {why, " poison"};
+        end
+        if (band_ref_busy !== 1'b1) begin
+            ok = 1'b0;
+            why = {why, " busy low"};
         end
         if (rp_k == 0 && !(cnt_diff(rp_rows_rcvd, me_rp_done) < RPROXY_ROWS)) begin
             ok = 1'b0;

@@ -36,6 +36,7 @@ module tb_me #(
     logic [2*ENTRY_W-1:0]   band_rp_data;
     logic                   band_rp_eol;
     logic                   band_rp_poison;
+    wire                    me_rp_busy;
     wire  [CNT_W-1:0]       me_rp_done;
     logic [BLOCK_AW:0]      band_vec_raddr;
     wire  [VEC_ENTRY_W-1:0] me_vec_rdata;
@@ -67,6 +68,7 @@ module tb_me #(
         .band_rp_data  (band_rp_data),
         .band_rp_eol   (band_rp_eol),
         .band_rp_poison(band_rp_poison),
+        .me_rp_busy    (me_rp_busy),
         .me_rp_done    (me_rp_done),
         .band_vec_raddr(band_vec_raddr),
         .me_vec_rdata  (me_vec_rdata),
@@ -303,9 +305,20 @@ module tb_me #(
     endfunction
 
     // POSEDGE MONITOR
+    logic rp_valid_q;  // a reference pair was presented in the cycle before
+
+    always @(posedge clk) begin
+        if (!rst_n) rp_valid_q <= 1'b0;
+        else rp_valid_q <= band_rp_valid;
+    end
+
     always @(posedge clk) begin
         if (rst_n) begin
             cycle++;
+
+            // a pair is in the builder's write stage for the clock after it is presented
+            if (me_rp_busy !== rp_valid_q) fail($sformatf("me_rp_busy %b, a pair presented a clock before %b",
+                                                          me_rp_busy, rp_valid_q));
 
             // vector read, data one cycle after the address
             if (rd_prev_valid) begin
