@@ -402,7 +402,7 @@ tone mapper has not been laid out, and no netlist of it has been proved against 
 
 ### Tests of the four blocks
 
-`make test` runs the four model self-tests (203, 97, 135 and 159 checks), then 232 tests: 42
+`make test` runs the four model self-tests (204, 97, 135 and 159 checks), then 237 tests: 47
 top-level scenarios and build variants of `stn_top` and 15 runs of its unit testbenches, 33
 top-level scenarios, targets and build variants of the demosaic and 19 runs of its unit
 testbenches, 73 top-level scenarios, targets and build variants of the HDR merge (8 of them
@@ -413,14 +413,14 @@ that two or more blocks build: `stn_top` 99.7% of lines (1,502 of 1,506) and 99.
 (619 of 623), the demosaic 100% (453 lines, 193 branches), the HDR merge 100% (569 lines, 220
 branches), the tone mapper 100% (1,440 lines, 576 branches) and the common cells 100% (751 lines,
 381 branches), with eight exclusions, each with its reason in `dv/coverage/exclusions.txt`, and
-every cover property and covergroup bin of the checkers (169 in all) is hit. `make formal`
+every cover property and covergroup bin of the checkers (170 in all) is hit. `make formal`
 passes 35 tasks (25 proofs by k-induction, 10 cover checks). `make mutants` runs 106 deliberate
 faults: of the 30 rows of `stn_top`, 22 are caught by a test, 7 are proved equivalent and one is
 waived (M30); of the 30 rows of the demosaic, 26 are caught and 4 are proved equivalent; of the
 30 rows of the HDR merge, 24 are caught and 6 are proved equivalent; of the 16 rows of the tone
 mapper, 13 are caught, 2 are proved equivalent and one is waived (M98). The reasons of both
-waivers are in `dv/mutants/waivers.tsv`. `.ci/run` took 30 minutes 41 seconds on 8 cores from a clean
-clone, with all of the above passing.
+waivers are in `dv/mutants/waivers.tsv`. `.ci/run` took 27 minutes 49 seconds on 8 cores from a
+clean clone with an empty HOME, with all of the above passing (its `make ci` line: 1,665 s).
 
 ## Release status
 
@@ -518,8 +518,8 @@ so it is not part of the release.
   `stn_lut_interp` at 33 and 17 knots (the tone mapper's tables, whose index is limited before
   the read) and in `stn_ram_sp` at the tone mapper's MAX_WIDTH 256 build. It passes, and the
   warnings were not removed.
-- `.ci/run` takes 30 minutes 41 seconds on 8 cores, just over the half hour it aims at. The
-  coverage run of ltm_long_stalls alone takes about 13 minutes, although it starts first.
+- `.ci/run` takes 27 minutes 49 seconds on 8 cores, close to the half hour it aims at. The
+  coverage phase sets that time (1,665 s), and the other phases run beside it.
 - Tone mapper: no layout, no proof of a netlist against the RTL and no formal proof yet.
   `make synth-ltm` is its only implementation run.
 - Tone mapper: the accuracy target holds with up to 1.87 DN over four seeds of its scene, but
