@@ -190,11 +190,11 @@ Run on the model's own output with ``targets.py --model``:
 Target            Figure                                                Limit
 ================= ===================================================== ======
 variance          229.0 DN² expected, 231.9 DN² measured (1.3 % off)    10 %
-accuracy          MAE 0.271 DN, max 1.578 DN                            0.5, 2
+accuracy          MAE 0.270 DN, max 1.294 DN                            0.5, 2
 motion            900 of 900 interior blocks on the true vector         95 %
 ================= ===================================================== ======
 
-The self-test reports 203 passed, 0 failed.
+The self-test reports 204 passed, 0 failed.
 
 Top-level testbench
 -------------------
@@ -856,8 +856,8 @@ ltm_long_stalls is byte for byte the same at all three levels.
 the working tree, and ``--report-only`` redoes the merge and the summary.
 
 Results of ``make coverage`` in the clean-clone run of ``.ci/run`` on commit
-26e4778, with all 232 runs of the four blocks passing and all 169 cover
-properties and covergroup bins of the checkers hit:
+9e41d2c, with all 252 coverage runs of the four blocks passing and all 170
+cover properties and covergroup bins of the checkers hit:
 
 =========== ==================== ================
 Group       Lines                Branches
