@@ -184,31 +184,53 @@ and ``mx`` likewise with W::
     w   = SPATIAL_W[5(i+2) + (j+2)] * WR                          (20 bits)
     SW  = sum of w over the 25 taps                               (25 bits)
     ST  = sum of w*t                                              (37 bits)
-    out = c                                                       if SPATIAL_EN = 0 or SW = 0
-        = min(4095, (ST*RCP(NORM(SW)) + 2^(e+16)) >> (e+17))       otherwise, e = msb(SW)
+    S   = 16*c                                                    if SPATIAL_EN = 0 or SW = 0
+        = min(65520, (ST*RCP(NORM(SW))) >> (e+13))                 otherwise, e = msb(SW)
+
+The filtered pixel S is in unsigned 12.4 DN, truncated. Its rounded value
+(S + 8) >> 4 equals min(4095, (ST*RCP(NORM(SW)) + 2^(e+16)) >> (e+17)), the
+weighted mean rounded to 12 bits, and is the output of a pixel whose alpha is
+zero.
 
 Temporal blend
 ~~~~~~~~~~~~~~
 
-With s the spatial output, ref the motion-compensated reference pixel and
-M[16] = 0::
+With S the filtered pixel in 12.4, ref the motion-compensated reference pixel
+and M[16] = 0, the blend works in units of 1/32 DN. Sc = 2S + 1 puts the
+filtered pixel in the middle of its truncation step::
 
-    v = RATIO(|ref - s|, SIGMA(s));  t = v >> MOTION_SHIFT
+    Sc    = 2*S + 1                                                (17 bits)
+    d     = |32*ref - Sc|                                          (17 bits)
+    sigma = max(SIGMA16(S), 256)                                   (unsigned 8.8 DN)
+    e     = msb(sigma);  r = RCP(NORM(sigma))
+    v     = (d*r + 2^(e+3)) >> (e+4);  t = v >> MOTION_SHIFT
     fallback = (t >= 4096)
     alpha = 0                                                      if fallback
           = (256*M[k] + (M[k+1] - M[k])*f + 8) >> 4                otherwise, k = t >> 8, f = t & 255
     alpha = 0 also when the frame is not REF_VALID, the output row is flagged or its block row is poisoned
-    out = s + ((alpha*(ref - s) + 2048) >> 12)                     (signed)
+    out   = (4096*Sc + alpha*(32*ref - Sc) + 2^16) >> 17           (signed)
+
+``SIGMA16(L)`` is the noise profile at a 12.4 level L with four more
+fraction bits in its value::
+
+    k = L >> 12;  f = L & 4095
+    SIGMA16(L) = (4096*NOISE[k] + (NOISE[k+1] - NOISE[k])*f + 128) >> 8    (signed product)
+
+The index v is 1024·|ref − S|/sigma in DN, as RATIO gives it for 12-bit
+operands. With alpha zero, out is (S + 8) >> 4. The output always lies
+between the rounded filtered pixel and ref, so it needs no clamp.
 
 A pixel counts in STAT_FALLBACK when fallback holds and none of the other
 conditions forced alpha to zero. Alpha is the weight of the reference in
 units of 1/4096, so a current-frame weight a of the variance target is
 programmed as M[k] = 256(1 − a).
 
-Alpha keeps four bits below the table's LSB because of tables that end
-above zero. In their last segment, half a DN of rounding in s moves the
-interpolated M by most of one LSB, and with ref and s about 250 DN apart one
-LSB of an 8-bit alpha would be about 1 DN of the output.
+The blend keeps fraction bits because of motion tables that end above zero.
+In their last segment t is near 4096 and |ref − S| near 8·sigma, and an
+error δ in the index moves the output by δ·(M[15]/65536)·|ref − S|. With a
+12-bit S and an 8.4 sigma, their rounding alone could move the index by
+0.4%, which is over 1 DN of output for M[15] = 25. Alpha keeps four bits below
+the table's LSB for the same reason.
 
 Motion search
 -------------
@@ -417,7 +439,7 @@ band_win_valid     in    1
 band_win_data      in    WIN_W
 band_win_side      in    SIDE_W       context in ``SIDE_CTX``
 snr_valid          out   1            exactly SNR_LAT cycles after the input
-snr_data           out   12P          filtered pixels
+snr_data           out   16P          filtered pixels, 12.4 DN
 snr_side           out   SIDE_W       the input side, delayed
 regs_cfg           in    2·CFG_W
 ================== ===== ============ =======================================================
@@ -541,7 +563,8 @@ which the include file repeats for the units that align with them:
   = (2^FRAC_W·T[k] + (T[k+1] − T[k])·f + 2^(ROUND_SHIFT−1)) >> ROUND_SHIFT,
   rounded half up, after LUT_LAT clocks. The defaults (17, 12, 8, 0, 0) are
   the cell of this block, with a 4-bit k and an 8-bit f. SIGMA uses
-  (12, 12, 8) before its clamp, and the range weight and alpha both use
+  (12, 12, 8) before its clamp, SIGMA16 uses (12, 16, 8) with a 16-bit
+  index and a 12-bit f, and the range weight and alpha both use
   (8, 12, 4), alpha with knot 16 tied to zero. Saturation at index 4096 is
   left to the caller. With SIGNED = 1 the knots and the value are two's
   complement. With EXTEND = 1, k is held at KNOTS − 2 for every index past
@@ -554,12 +577,14 @@ which the include file repeats for the units that align with them:
   (18 bits, RCP(NORM(x))) and ``msb`` (MSB_W bits, msb(x)), after RECIP_LAT
   clocks.
 - ``stn_ratio #(DIFF_W, PRE_SHIFT)``: ports ``clk``, ``d`` (DIFF_W bits, 12 by
-  default), ``rcp`` (18 bits), ``msb`` (MSB_W bits, 4 or more) and ``v``
+  default), ``rcp`` (18 bits), ``msb`` (MSB_W bits, 4 to 11) and ``v``
   (DIFF_W + 11 − PRE_SHIFT bits, RATIO_W at the default)
   = (d·rcp + 2^(msb+2+k)) >> (msb+3+k) with k = PRE_SHIFT, after RATIO_LAT
   clocks. The first stage registers d·rcp[17:9], d·rcp[8:0] without its low
-  6 + k bits, msb − 4 and 2^(msb−4), and the second the rounded shift. Both
-  filters of ``stn_top`` use k = 0. The demosaic's chroma filter takes a
+  6 + k bits, msb − 4 and 2^(msb−4), and the second the rounded shift. The
+  spatial filter uses k = 0. The blend gives the cell DIFF_W = 17, k = 5
+  and msb(sigma) − 4 for its 8.8 sigma, which is (d·r + 2^(e+3)) >> (e+4)
+  with e = msb(sigma). The demosaic's chroma filter takes a
   distance in quarters of a DN with k = 2.
 
 The output cell ``stn_stream_out #(DATA_W, DEPTH, FLAGS)`` holds DEPTH beats
