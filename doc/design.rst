@@ -197,16 +197,17 @@ Temporal blend
 
 With S the filtered pixel in 12.4, ref the motion-compensated reference pixel
 and M[16] = 0, the blend works in units of 1/32 DN. Sc = 2S + 1 puts the
-filtered pixel in the middle of its truncation step::
+filtered pixel in the middle of its truncation step. The motion index t keeps
+four fraction bits, so one table step is 4096 units of t::
 
     Sc    = 2*S + 1                                                (17 bits)
     d     = |32*ref - Sc|                                          (17 bits)
     sigma = max(SIGMA16(S), 256)                                   (unsigned 8.8 DN)
     e     = msb(sigma);  r = RCP(NORM(sigma))
-    v     = (d*r + 2^(e+3)) >> (e+4);  t = v >> MOTION_SHIFT
-    fallback = (t >= 4096)
+    v     = (d*r + 2^(e-1)) >> e;  t = v >> MOTION_SHIFT          (27 bits)
+    fallback = (t >= 65536)
     alpha = 0                                                      if fallback
-          = (256*M[k] + (M[k+1] - M[k])*f + 8) >> 4                otherwise, k = t >> 8, f = t & 255
+          = (4096*M[k] + (M[k+1] - M[k])*f + 128) >> 8             otherwise, k = t >> 12, f = t & 4095
     alpha = 0 also when the frame is not REF_VALID, the output row is flagged or its block row is poisoned
     out   = (4096*Sc + alpha*(32*ref - Sc) + 2^16) >> 17           (signed)
 
@@ -216,21 +217,25 @@ fraction bits in its value::
     k = L >> 12;  f = L & 4095
     SIGMA16(L) = (4096*NOISE[k] + (NOISE[k+1] - NOISE[k])*f + 128) >> 8    (signed product)
 
-The index v is 1024·|ref − S|/sigma in DN, as RATIO gives it for 12-bit
-operands. With alpha zero, out is (S + 8) >> 4. The output always lies
-between the rounded filtered pixel and ref, so it needs no clamp.
+v is 16 times 1024·|ref − Sc/32| / (sigma/256), the RATIO index of the
+12-bit filter with four more fraction bits, so fallback still means a
+difference of 4·2^MOTION_SHIFT sigma or more. With alpha zero, out is
+(S + 8) >> 4. The output always lies between the rounded filtered pixel and
+ref, so it needs no clamp.
 
 A pixel counts in STAT_FALLBACK when fallback holds and none of the other
 conditions forced alpha to zero. Alpha is the weight of the reference in
 units of 1/4096, so a current-frame weight a of the variance target is
 programmed as M[k] = 256(1 − a).
 
-The blend keeps fraction bits because of motion tables that end above zero.
-In their last segment t is near 4096 and |ref − S| near 8·sigma, and an
-error δ in the index moves the output by δ·(M[15]/65536)·|ref − S|. With a
-12-bit S and an 8.4 sigma, their rounding alone could move the index by
-0.4%, which is over 1 DN of output for M[15] = 25. Alpha keeps four bits below
-the table's LSB for the same reason.
+The blend keeps fraction bits in S, sigma, the index and alpha because of
+motion tables that end above zero. In their last segment the difference is
+near 4·2^MOTION_SHIFT sigma, and an index error of δ table steps moves the
+output by δ·M[15]/256 of that difference. With a 12-bit S, an 8.4
+sigma and an integer index, rounding alone could put the output over 2 DN
+off the floating-point model for M[15] = 25. Even with these bits, the blend
+amplifies an error ε of S near the table's end by about M[15]/16, so tables
+with a large last knot at a large MOTION_SHIFT do not keep the 2 DN bound.
 
 Motion search
 -------------
@@ -564,8 +569,8 @@ which the include file repeats for the units that align with them:
   rounded half up, after LUT_LAT clocks. The defaults (17, 12, 8, 0, 0) are
   the cell of this block, with a 4-bit k and an 8-bit f. SIGMA uses
   (12, 12, 8) before its clamp, SIGMA16 uses (12, 16, 8) with a 16-bit
-  index and a 12-bit f, and the range weight and alpha both use
-  (8, 12, 4), alpha with knot 16 tied to zero. Saturation at index 4096 is
+  index and a 12-bit f, the range weight uses (8, 12, 4), and alpha uses
+  (8, 12, 8) with a 16-bit index, a 12-bit f and knot 16 tied to zero. Saturation at index 4096 is
   left to the caller. With SIGNED = 1 the knots and the value are two's
   complement. With EXTEND = 1, k is held at KNOTS − 2 for every index past
   the last segment's start, so f grows past 2^FRAC_W and the last segment's
@@ -577,14 +582,14 @@ which the include file repeats for the units that align with them:
   (18 bits, RCP(NORM(x))) and ``msb`` (MSB_W bits, msb(x)), after RECIP_LAT
   clocks.
 - ``stn_ratio #(DIFF_W, PRE_SHIFT)``: ports ``clk``, ``d`` (DIFF_W bits, 12 by
-  default), ``rcp`` (18 bits), ``msb`` (MSB_W bits, 4 to 11) and ``v``
+  default), ``rcp`` (18 bits), ``msb`` (MSB_W bits, 4 to 11), k = PRE_SHIFT at most 3 and ``v``
   (DIFF_W + 11 − PRE_SHIFT bits, RATIO_W at the default)
   = (d·rcp + 2^(msb+2+k)) >> (msb+3+k) with k = PRE_SHIFT, after RATIO_LAT
   clocks. The first stage registers d·rcp[17:9], d·rcp[8:0] without its low
   6 + k bits, msb − 4 and 2^(msb−4), and the second the rounded shift. The
-  spatial filter uses k = 0. The blend gives the cell DIFF_W = 17, k = 5
-  and msb(sigma) − 4 for its 8.8 sigma, which is (d·r + 2^(e+3)) >> (e+4)
-  with e = msb(sigma). The demosaic's chroma filter takes a
+  spatial filter uses k = 0. The blend gives the cell DIFF_W = 17, k = 1
+  and msb(sigma) − 4 for its 8.8 sigma, which is (d·r + 2^(e−1)) >> e with
+  e = msb(sigma), in RATIO_W = 27 bits. The demosaic's chroma filter takes a
   distance in quarters of a DN with k = 2.
 
 The output cell ``stn_stream_out #(DATA_W, DEPTH, FLAGS)`` holds DEPTH beats
