@@ -83,40 +83,117 @@ def test_tables():
 def test_spatial():
     cfg = profile_cfg()
     for level in (0, 1, 100, 2047, 4094, 4095):
-        image = np.full((8, 16), level)
-        check("flat %d" % level, np.unique(m.spatial_filter(image, cfg)), [level])
+        out = m.spatial_filter(np.full((8, 16), level), cfg)
+        check("flat %d" % level, np.unique(m.rounded(out)), [level])
+        check("flat %d in 12.4" % level, bool((np.abs(out - 16 * level) <= 1).all()), True)
     rng = np.random.default_rng(5)
     for trial in range(20):
         cfg = profile_cfg(spatial_w=list(rng.integers(0, 256, 25)),
                           noise=list(rng.integers(0, 4096, 17)), range=list(rng.integers(1, 256, 17)))
         level = int(rng.integers(4096))
         out = m.spatial_filter(np.full((8, 16), level), cfg)
-        check("flat random context %d" % trial, np.unique(out), [level])
+        check("flat random context %d" % trial, np.unique(m.rounded(out)), [level])
     image = rng.integers(0, 4096, (8, 16))
-    check("spatial off", m.spatial_filter(image, profile_cfg(spatial_en=0)), image)
-    check("no weights", m.spatial_filter(image, profile_cfg(spatial_w=[0] * 25)), image)
-    check("mean rounds half up", m.weighted_mean(2001, 2, 7), 1001)
-    check("mean clamps", m.weighted_mean(4096 * 3, 3, 7), 4095)
-    check("mean without weight", m.weighted_mean(0, 0, 7), 7)
+    check("spatial off", m.spatial_filter(image, profile_cfg(spatial_en=0)), 16 * image)
+    check("no weights", m.spatial_filter(image, profile_cfg(spatial_w=[0] * 25)), 16 * image)
+    check("mean in 12.4", m.weighted_mean(2001, 2, 7), 16008)
+    check("mean rounds half up", m.rounded(m.weighted_mean(2001, 2, 7)), 1001)
+    check("mean truncates", m.weighted_mean(7, 3, 0), 37)
+    check("mean clamps", m.weighted_mean(4096 * 3, 3, 7), 65520)
+    check("mean without weight", m.weighted_mean(0, 0, 7), 112)
     # a single center tap keeps the center
     only_center = [0] * 25
     only_center[12] = 200
-    check("center tap", m.spatial_filter(image, profile_cfg(spatial_w=only_center)), image)
+    check("center tap", m.rounded(m.spatial_filter(image, profile_cfg(spatial_w=only_center))), image)
+
+
+def rounded_mean(st, sw):
+    """Weighted mean rounded to 12 bits, as the filter gave it before the 12.4 output"""
+    out = []
+    for total, weight in zip(st, sw):
+        e = int(weight).bit_length() - 1
+        r = int(m.rcp(m.norm(int(weight))))
+        out.append(min(4095, (int(total) * r + (1 << (e + 16))) >> (e + 17)))
+    return out
+
+
+def test_rounded_identity():
+    rng = np.random.default_rng(21)
+    sw = rng.integers(1, 1 << 25, 20000)
+    mean = rng.integers(0, 4096 * 16, sw.size)
+    st = np.minimum((sw * mean) // 16 + rng.integers(-4, 5, sw.size), (1 << 37) - 1)
+    st = np.maximum(st, 0)
+    check("rounded 12.4 is the rounded mean", m.rounded(m.weighted_mean(st, sw, 0)),
+          rounded_mean(st, sw))
+    cfg = profile_cfg()
+    image = rng.integers(0, 4096, (16, 32))
+    s = m.spatial_filter(image, cfg)
+    out, _ = m.blend(s, image, cfg, np.ones(image.shape, dtype=bool))
+    check("gated blend is the rounded filter", out, m.rounded(s))
+
+
+def test_sigma16():
+    knots = [100, 200] + [0] * 15
+    check("sigma16 at knot", m.sigma16(0, knots), 1600)
+    check("sigma16 half way", m.sigma16(2048, knots), 2400)
+    check("sigma16 keeps fraction", m.sigma16(1, knots), (409600 + 100 + 128) >> 8)
+    check("sigma16 top", m.sigma16(65520, [0] * 15 + [160, 320]), (4096 * 160 + 160 * 4080 + 128) >> 8)
+    falling = [0, 0, 0, 300, 100] + [0] * 12
+    check("sigma16 falling", m.sigma16(3 * 4096 + 1024, falling), 4000)
+    rng = np.random.default_rng(23)
+    for trial in range(10):
+        noise = rng.integers(0, 4096, 17)
+        level = rng.integers(0, 65521, 2000)
+        exact = np.interp(level / 16.0, 256.0 * np.arange(17), noise.astype(np.float64)) * 16
+        check("sigma16 within half an LSB %d" % trial,
+              bool((np.abs(m.sigma16(level, noise) - exact) <= 0.5).all()), True)
+
+
+def test_motion_index():
+    # 1 DN apart at sigma 1 DN is 1024, less the half step of the centered S
+    check("index at sigma 1", m.motion_index(16 * 1000, 1001, [16] * 17), 1024 - 32)
+    check("index above", m.motion_index(16 * 1000 + 15, 1000, [16] * 17), 15 * 64 + 32)
+    check("sigma clamps to 1 DN", m.motion_index(16 * 1000, 1001, [0] * 17), 1024 - 32)
+    rng = np.random.default_rng(25)
+    for trial in range(10):
+        noise = rng.integers(16, 4096, 17)
+        s = rng.integers(0, 65521, 5000)
+        ref = rng.integers(0, 4096, s.size)
+        sig = np.maximum(m.sigma16(s, noise), 256) / 256.0
+        want = 1024 * np.abs(ref - (s + 0.5) / 16.0) / sig
+        got = m.motion_index(s, ref, noise)
+        check("index close to the ratio %d" % trial,
+              bool((np.abs(got - want) <= 0.5 + 2e-5 * want).all()), True)
 
 
 def test_blend():
     cfg = profile_cfg(motion=[128] * 16, motion_shift=7, noise=[4095] * 17)
     no_gate = np.zeros(2, dtype=bool)
-    out, fallback = m.blend([1000, 2000], [2000, 1000], cfg, no_gate)
+    out, fallback = m.blend([16000, 32000], [2000, 1000], cfg, no_gate)
     check("blend toward reference", out, [1500, 1500])
     check("no fallback", fallback, [False, False])
-    out, _ = m.blend([1000, 2000], [2000, 1000], cfg, np.ones(2, dtype=bool))
+    out, _ = m.blend([16000, 32000], [2000, 1000], cfg, np.ones(2, dtype=bool))
     check("gated blend", out, [1000, 2000])
+    out, _ = m.blend([16007, 16008], [0, 0], profile_cfg(motion=[0] * 16), no_gate)
+    check("zero alpha rounds S", out, [1000, 1001])
     cfg = profile_cfg(motion=[200] * 16, motion_shift=0, noise=[16] * 17)
     out, fallback = m.blend([0, 0], [4095, 3], cfg, no_gate)
-    check("fallback keeps s", out[0], 0)
+    check("fallback keeps S", out[0], 0)
     check("fallback flagged", fallback, [True, False])
-    check("small difference blends", out[1], (m.alpha_of(3072, [200] * 16) * 3 + 2048) >> 12)
+    # Sc = 1, d = 95, v = 3040, alpha = 3200
+    check("small difference blends", out[1], (4096 + 3200 * 95 + (1 << 16)) >> 17)
+    check("small difference value", out[1], 2)
+
+    rng = np.random.default_rng(27)
+    for trial in range(10):
+        cfg = profile_cfg(motion=list(rng.integers(0, 256, 16)), motion_shift=int(rng.integers(8)),
+                          noise=list(rng.integers(0, 4096, 17)))
+        s = rng.integers(0, 65521, 5000)
+        ref = rng.integers(0, 4096, s.size)
+        out, _ = m.blend(s, ref, cfg, np.zeros(s.size, dtype=bool))
+        low = np.minimum(m.rounded(s), ref)
+        high = np.maximum(m.rounded(s), ref)
+        check("output between S and ref %d" % trial, bool(((out >= low) & (out <= high)).all()), True)
 
 
 # MOTION SEARCH
@@ -332,7 +409,7 @@ def test_float():
     cfg = profile_cfg()
     rng = np.random.default_rng(11)
     image = rng.integers(1000, 3000, (16, 32))
-    exact = m.spatial_filter(image, cfg)
+    exact = m.spatial_filter(image, cfg) / 16.0
     real = stn_float.spatial_filter(image, cfg)
     check("float close to exact", bool(np.abs(exact - real).max() <= 2), True)
     check("float flat", np.unique(stn_float.spatial_filter(np.full((8, 16), 700), cfg)), [700.0])
@@ -372,7 +449,8 @@ def test_unit_window():
 
 
 def main():
-    for test in (test_reciprocal, test_tables, test_spatial, test_blend, test_search, test_rows,
+    for test in (test_reciprocal, test_tables, test_spatial, test_rounded_identity, test_sigma16,
+                 test_motion_index, test_blend, test_search, test_rows,
                  test_ingress, test_registers, test_include, test_float, test_float_footprint,
                  test_unit_window):
         test()

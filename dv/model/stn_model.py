@@ -15,6 +15,8 @@ NOISE_N = 17
 RANGE_N = 17
 MOTION_N = 16
 SIGMA_MIN = 16
+SIGMA16_MIN = 256
+S_MAX = 65520                        # largest 12.4 filtered pixel
 AXI_BYTES = 16
 
 REG_ID = 0x000
@@ -129,6 +131,17 @@ def sigma(level, noise):
     return np.maximum(lut_interp(noise, level, 8), SIGMA_MIN)
 
 
+def sigma16(level, noise):
+    """Noise profile at a 12.4 level, unsigned 8.8 DN before the clamp"""
+    noise = as_int(noise)
+    level = as_int(level)
+    k = level >> 12
+    f = level & 0xFFF
+    lo = noise[k]
+    hi = noise[k + 1]
+    return (4096 * lo + (hi - lo) * f + 128) >> 8
+
+
 def range_weight(v, range_lut):
     v = as_int(v)
     range_lut = as_int(range_lut)
@@ -147,19 +160,25 @@ def alpha_of(t, motion_lut):
 
 
 def weighted_mean(st, sw, center):
+    """Filtered pixel S in 12.4 DN, truncated"""
     st = as_int(st)
     sw = as_int(sw)
     safe = np.where(sw > 0, sw, 1)
     e = msb(safe)
-    mean = (st * rcp(norm(safe)) + np.left_shift(1, e + 16)) >> (e + 17)
-    return np.where(sw > 0, np.minimum(PIX_MAX, mean), center)
+    mean = (st * rcp(norm(safe))) >> (e + 13)
+    return np.where(sw > 0, np.minimum(S_MAX, mean), 16 * as_int(center))
+
+
+def rounded(s):
+    """12-bit pixel of a 12.4 filtered pixel"""
+    return (as_int(s) + 8) >> 4
 
 
 def spatial_from_taps(center, taps, cfg):
     """center: array of pixels, taps: sequence of 25 arrays in tap order"""
     center = as_int(center)
     if not cfg["spatial_en"]:
-        return center.copy()
+        return 16 * center
     s = sigma(center, cfg["noise"])
     e = msb(s)
     r = rcp(norm(s))
@@ -186,16 +205,27 @@ def spatial_filter(image, cfg):
     return spatial_from_taps(image, taps, cfg)
 
 
+def motion_index(s, ref, noise):
+    """v of the blend for a 12.4 filtered pixel, distances in 1/32 DN and an 8.8 sigma"""
+    centered = 2 * as_int(s) + 1
+    d = np.abs(32 * as_int(ref) - centered)
+    sig = np.maximum(sigma16(s, noise), SIGMA16_MIN)
+    e = msb(sig)
+    r = rcp(norm(sig))
+    return (d * r + np.left_shift(1, e + 3)) >> (e + 4)
+
+
 def blend(s, ref, cfg, gate):
-    """gate: True where alpha is forced to zero. Returns (out, fallback mask)"""
+    """s: filtered pixels in 12.4, gate: True where alpha is forced to zero.
+    Returns (out, fallback mask)"""
     s = as_int(s)
     ref = as_int(ref)
-    v = ratio(np.abs(ref - s), sigma(s, cfg["noise"]))
-    t = v >> cfg["motion_shift"]
+    t = motion_index(s, ref, cfg["noise"]) >> cfg["motion_shift"]
     fallback = t >= 4096
     alpha = alpha_of(t, cfg["motion"])
     alpha = np.where(gate, 0, alpha)
-    out = s + ((alpha * (ref - s) + 2048) >> 12)
+    centered = 2 * s + 1
+    out = (4096 * centered + alpha * (32 * ref - centered) + (1 << 16)) >> 17
     return out, fallback & ~gate
 
 
@@ -315,7 +345,7 @@ def process_frame(current, input_flags, cfg, reference, ref_bad, search_range):
     res.fallback = 0
     res.sad_count = 0
     res.sad_sum = 0
-    res.out = res.spatial.copy()
+    res.out = rounded(res.spatial)
     res.ref_mc = None
 
     if cfg["ref_present"]:

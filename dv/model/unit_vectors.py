@@ -11,16 +11,17 @@ import stn_model as m  # noqa: E402
 from scenario import Scenes, noise_knots, range_knots, spatial_weights  # noqa: E402
 
 ADDR_WIDTH = 32
+FILTERED_BITS = 16                   # 12.4 filtered pixel of the spatial filter
 
 
 def hex_of(value, bits):
     return "%0*x" % ((bits + 3) // 4, value)
 
 
-def pack_pixels(pixels):
+def pack_pixels(pixels, bits=12):
     value = 0
     for index, pixel in enumerate(pixels):
-        value |= int(pixel) << (12 * index)
+        value |= int(pixel) << (bits * index)
     return value
 
 
@@ -113,7 +114,7 @@ def gen_snr(args):
         window = random_window(rng, args.ppc)
         expected = snr_expected(window, cfg, args.ppc)
         lines.append("V %s %s" % (hex_of(pack_pixels(window.reshape(-1)), win_bits),
-                                  hex_of(pack_pixels(expected), 12 * args.ppc)))
+                                  hex_of(pack_pixels(expected, FILTERED_BITS), FILTERED_BITS * args.ppc)))
     return lines
 
 
