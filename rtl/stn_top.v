@@ -76,6 +76,8 @@ module stn_top #(
 
     `include "stn_defs.vh"
 
+    localparam FILTERED_BEAT_W = PPC * FILTERED_W;
+
     // RESET
     wire rst_sync_n;
 
@@ -147,7 +149,7 @@ module stn_top #(
 
     // SPATIAL FILTER
     wire                          snr_valid;
-    wire [            BEAT_W-1:0] snr_data;
+    wire [   FILTERED_BEAT_W-1:0] snr_data;
     wire [            SIDE_W-1:0] snr_side;
 
     // TEMPORAL BLEND

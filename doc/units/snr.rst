@@ -26,7 +26,7 @@ Module             Contents
                    ratio (``stn_ratio``), range weight, ``w`` and the two
                    pieces of ``w·t``
 ``stn_snr_norm``   ST from the piece sums, the SW reciprocal, ST·RCP, the
-                   rounded shift and the output select
+                   truncated shift and the output select
 ================== ===========================================================
 
 A lane and a tap have no parameters. Every port is a slice of the window or a
@@ -63,7 +63,7 @@ band_win_valid      in    1
 band_win_data       in    WIN_W          pixel (a, b) at [(a·(P+8)+b)·12 +: 12]
 band_win_side       in    SIDE_W         context in SIDE_CTX
 snr_valid           out   1              band_win_valid delayed by SNR_LAT
-snr_data            out   12P            pixel i at [12i +: 12]
+snr_data            out   16P            pixel i at [16i +: 16], 12.4 DN
 snr_side            out   SIDE_W         band_win_side delayed by SNR_LAT
 =================== ===== ============== ================================================
 
@@ -100,9 +100,9 @@ Stage  Work
 21     ST[36]·RCP, ST[35:27]·RCP, ST[26:18]·RCP, ST[17:9]·RCP and
        ST[8:0]·RCP
 22     products added, giving ST[36:18]·RCP and ST[17:0]·RCP
-23     halves added, the low 16 bits dropped
+23     halves added, the low 13 bits dropped
 24     shift by msb(SW), overflow flag
-25     round, clamp to 4095, bypass select
+25     clamp to 65520, bypass select
 ====== ==================================================================
 
 The adder trees pair neighbours at each level and pass an odd term through, so
@@ -127,17 +127,17 @@ upper half with no slack, so ST is cut into pieces and RCP stays whole. The
 top bit of ST is a piece of its own, because the 10-bit piece ST[36:27] was the
 slowest product of stage 21.
 
-The final rounding ``(ST·RCP + 2^(e+16)) >> (e+17)`` is computed as
-``((ST·RCP >> (e+16)) + 1) >> 1``. The low 16 bits of the product then never
-matter, so stage 23 adds only the upper part of the low half. The result
-before halving is kept to 13 bits, and a set bit above them or a value of 8191
-clamps the pixel to 4095.
+The filtered pixel is ``(ST·RCP) >> (e+13)`` in 12.4, truncated, and is
+computed as ``((ST·RCP) >> 13) >> e``. The high half of the product sits 18
+bits up, so stage 23 adds only the upper part of the low half. The result is
+kept to 16 bits, and a set bit above them or a value above 65520 clamps the
+pixel to 65520 (4095 DN).
 
 Special cases
 -------------
 
-- SPATIAL_EN clear or a zero SW passes the center pixel at stage 25, with the
-  same latency as a filtered pixel. The reciprocal of a zero SW is computed
+- SPATIAL_EN clear or a zero SW passes 16 times the center pixel at stage 25,
+  with the same latency as a filtered pixel. The reciprocal of a zero SW is computed
   but not used.
 - A ratio of 4096 or more selects 16·RANGE[16]. The RANGE table is still
   read at the ratio's low 12 bits and its result is dropped.

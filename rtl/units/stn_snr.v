@@ -28,6 +28,7 @@ module stn_snr #(
     // WIDTHS
     localparam RANGE_W = 12;
     localparam RANGE_TOP_SHIFT = 4;
+    localparam FILTERED_BEAT_W = PPC * FILTERED_W;
 
     // STAGES (clocks after the input)
     localparam S_IN = 1;
@@ -54,7 +55,7 @@ module stn_snr #(
     input wire [WIN_W-1:0] band_win_data;
     input wire [SIDE_W-1:0] band_win_side;
     output wire snr_valid;
-    output wire [BEAT_W-1:0] snr_data;
+    output wire [FILTERED_BEAT_W-1:0] snr_data;  // 12.4 pixels
     output wire [SIDE_W-1:0] snr_side;
 
     // VALID
@@ -135,7 +136,7 @@ module stn_snr #(
     wire [RANGE_W-1:0] range_top_s11 = {range_last_s11, {RANGE_TOP_SHIFT{1'b0}}};
 
     // PIXEL LANES
-    wire [ BEAT_W-1:0] pixels_core;
+    wire [FILTERED_BEAT_W-1:0] pixels_core;
 
     genvar px;
     genvar tap;
@@ -176,7 +177,7 @@ module stn_snr #(
                 .range_top_s11(range_top_s11),
                 .spatial_s11  (spatial_s11),
                 .enable_s24   (enable_s24),
-                .pixel_s25    (pixels_core[px*PIX_W+:PIX_W])
+                .pixel_s25    (pixels_core[px*FILTERED_W+:FILTERED_W])
             );
         end
     endgenerate
@@ -185,7 +186,7 @@ module stn_snr #(
     generate
         if (PAD > 0) begin : g_pad
             stn_snr_delay #(
-                .WIDTH(BEAT_W),
+                .WIDTH(FILTERED_BEAT_W),
                 .DEPTH(PAD)
             ) u_pad_delay (
                 .clk     (clk),

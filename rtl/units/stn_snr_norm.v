@@ -1,4 +1,4 @@
-// Normalization of one spatial filter lane, ST / SW rounded and clamped, with the bypass.
+// Normalization of one spatial filter lane, ST / SW in 12.4 truncated and clamped, with the bypass.
 module stn_snr_norm (
     clk,
     sum_s17,
@@ -33,11 +33,10 @@ module stn_snr_norm (
     localparam CROSS_HI_W = QUARTER_W + RCP_OUT_W;
     localparam CROSS_LO_W = LO_TOP_W + RCP_OUT_W;
     localparam CROSS_BOTTOM_W = QUARTER_W + RCP_OUT_W;
-    localparam NORM_SHIFT = 16;
+    localparam NORM_SHIFT = 13;
     localparam QUOT_W = SUM_WT_W + RCP_OUT_W - NORM_SHIFT;
-    localparam HALF_W = PIX_W + 1;  // quotient before the final halving
 
-    localparam [PIX_W-1:0] PIX_MAX = {PIX_W{1'b1}};
+    localparam [FILTERED_W-1:0] FILTERED_MAX = {{PIX_W{1'b1}}, {FILTERED_FRAC{1'b0}}};
 
     // STAGES (clocks after the filter input)
     localparam S_SIGMA = 1 + LUT_LAT;
@@ -60,7 +59,7 @@ module stn_snr_norm (
     input wire [BOTTOM_SUM_W-1:0] sum_bottom_s18;
     input wire [PIX_W-1:0] center_s12;
     input wire enable_s24;
-    output reg [PIX_W-1:0] pixel_s25;
+    output reg [FILTERED_W-1:0] pixel_s25;  // 12.4
 
     // ST, THE SUM OF W * T
     reg [SUM_WT_W-1:0] sum_wt_s19;
@@ -128,9 +127,9 @@ module stn_snr_norm (
         msb_s22 <= msb_s21;
     end
 
-    // ROUNDED SHIFT
-    // (ST * RCP + 2^(e+16)) >> (e+17) = ((ST * RCP >> (e+16)) + 1) >> 1, so the
-    // low 16 bits of the product are dropped before the halves are added.
+    // TRUNCATED SHIFT
+    // (ST * RCP) >> (e+13) = ((ST * RCP) >> 13) >> e, and the high half sits 18
+    // bits up, so the low 13 bits of the low half are dropped before the add.
     reg [QUOT_W-1:0] full_s23;
     reg [ MSB_W-1:0] msb_s23;
 
@@ -141,12 +140,12 @@ module stn_snr_norm (
     end
 
     wire [QUOT_W-1:0] quot_s23 = full_s23 >> msb_s23;
-    reg [HALF_W-1:0] quot_s24;
+    reg [FILTERED_W-1:0] quot_s24;
     reg over_s24;
 
     always @(posedge clk) begin
-        quot_s24 <= quot_s23[HALF_W-1:0];
-        over_s24 <= |quot_s23[QUOT_W-1:HALF_W];
+        quot_s24 <= quot_s23[FILTERED_W-1:0];
+        over_s24 <= |quot_s23[QUOT_W-1:FILTERED_W];
     end
 
     // OUTPUT SELECT
@@ -172,15 +171,13 @@ module stn_snr_norm (
         .data_out(center_s24)
     );
 
-    wire [PIX_W-1:0] mean_s24 = quot_s24[HALF_W-1:1] + {{(PIX_W - 1) {1'b0}}, quot_s24[0]};
-
     always @(posedge clk) begin
         if (!enable_s24 || zero_s24) begin
-            pixel_s25 <= center_s24;
-        end else if (over_s24 || (&quot_s24)) begin
-            pixel_s25 <= PIX_MAX;
+            pixel_s25 <= {center_s24, {FILTERED_FRAC{1'b0}}};
+        end else if (over_s24 || (quot_s24 > FILTERED_MAX)) begin
+            pixel_s25 <= FILTERED_MAX;
         end else begin
-            pixel_s25 <= mean_s24;
+            pixel_s25 <= quot_s24;
         end
     end
 

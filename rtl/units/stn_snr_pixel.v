@@ -41,7 +41,7 @@ module stn_snr_pixel (
     input wire [RANGE_W-1:0] range_top_s11;
     input wire [TAPS*SPATIAL_WW-1:0] spatial_s11;
     input wire enable_s24;
-    output wire [PIX_W-1:0] pixel_s25;
+    output wire [FILTERED_W-1:0] pixel_s25;
 
     // NOISE SIGMA
     wire [PIX_W-1:0] sigma_s3;

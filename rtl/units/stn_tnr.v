@@ -46,6 +46,7 @@ module stn_tnr #(
     localparam OUT_WORD_W = BEAT_W + 4;
     localparam CREDIT_W = OUT_LEVEL_W + 2;
     localparam FB_CNT_W = 3;
+    localparam FILTERED_BEAT_W = PPC * FILTERED_W;
 
     // CONTROL WORD
     localparam CTL_VALID = 0;
@@ -65,7 +66,7 @@ module stn_tnr #(
     input wire [NUM_CTX*CFG_W-1:0] regs_cfg;
     /* verilator lint_on UNUSEDSIGNAL */
     input wire snr_valid;
-    input wire [BEAT_W-1:0] snr_data;
+    input wire [FILTERED_BEAT_W-1:0] snr_data;  // 12.4 pixels
     input wire [SIDE_W-1:0] snr_side;
     input wire band_win_valid;
     output reg tnr_credit;
@@ -137,7 +138,7 @@ module stn_tnr #(
         for (lane = 0; lane < PPC; lane = lane + 1) begin : g_lane
             stn_tnr_lane u_lane (
                 .clk         (clk),
-                .spatial_pix (snr_data[lane*PIX_W+:PIX_W]),
+                .spatial_pix (snr_data[lane*FILTERED_W+:FILTERED_W]),
                 .ref_pix     (snr_side[SIDE_MC_LSB+lane*PIX_W+:PIX_W]),
                 .noise_knots (noise_knots),
                 .motion_shift(motion_shift),

@@ -9,6 +9,7 @@ module tb_snr #(
 
     localparam VMAX = 20000;                 // vectors
     localparam CMAX = 2000;                  // contexts
+    localparam FILTERED_BEAT_W = PPC * FILTERED_W;   // 12.4 filtered pixels
 
     // CLOCK AND RESET
     logic clk = 1'b0;
@@ -21,7 +22,7 @@ module tb_snr #(
     logic [WIN_W-1:0]   band_win_data;
     logic [SIDE_W-1:0]  band_win_side;
     wire                snr_valid;
-    wire  [BEAT_W-1:0]  snr_data;
+    wire  [FILTERED_BEAT_W-1:0] snr_data;
     wire  [SIDE_W-1:0]  snr_side;
 
     stn_snr #(
@@ -61,7 +62,7 @@ module tb_snr #(
     logic [CFG_W-1:0] ctx_cfg[CMAX];
     int v_ctx[VMAX];
     logic [WIN_W-1:0] v_win[VMAX];
-    logic [BEAT_W-1:0] v_exp[VMAX];
+    logic [FILTERED_BEAT_W-1:0] v_exp[VMAX];
 
     // RESULTS
     int n_pass = 0;
@@ -100,7 +101,7 @@ module tb_snr #(
         string tag;
         logic [CFG_W-1:0] cfg;
         logic [WIN_W-1:0] win;
-        logic [BEAT_W-1:0] exp;
+        logic [FILTERED_BEAT_W-1:0] exp;
         fd = $fopen(path, "r");
         if (fd == 0) begin
             fail($sformatf("cannot open the vector file %s", path));
