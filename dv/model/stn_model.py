@@ -212,7 +212,7 @@ def motion_index(s, ref, noise):
     sig = np.maximum(sigma16(s, noise), SIGMA16_MIN)
     e = msb(sig)
     r = rcp(norm(sig))
-    return (d * r + np.left_shift(1, e + 3)) >> (e + 4)
+    return (d * r + np.left_shift(1, e - 1)) >> e
 
 
 def blend(s, ref, cfg, gate):
@@ -221,8 +221,12 @@ def blend(s, ref, cfg, gate):
     s = as_int(s)
     ref = as_int(ref)
     t = motion_index(s, ref, cfg["noise"]) >> cfg["motion_shift"]
-    fallback = t >= 4096
-    alpha = alpha_of(t, cfg["motion"])
+    fallback = t >= 65536
+    table = motion_table(cfg["motion"])
+    tc = np.minimum(t, 65535)
+    k = tc >> 12
+    f = tc & 4095
+    alpha = np.where(fallback, 0, (4096 * table[k] + (table[k + 1] - table[k]) * f + 128) >> 8)
     alpha = np.where(gate, 0, alpha)
     centered = 2 * s + 1
     out = (4096 * centered + alpha * (32 * ref - centered) + (1 << 16)) >> 17
