@@ -165,21 +165,23 @@ low while beats are dropped or discarded after a frame.
 stn_tnr
 -------
 
-Each lane computes SIGMA, RCP, RATIO, the shifted motion index, alpha and the
-blend in a 13-stage pipeline built from the shared cells. The stages are fixed
-by the cell latencies.
+Each lane computes SIGMA16, RCP, the motion index, alpha and the blend in a
+13-stage pipeline built from the shared cells. The stages are fixed by the
+cell latencies.
 
 ===== ===============================================================
 Stage Work
 ===== ===============================================================
-0     noise table lookup from the spatial pixel, absolute difference
-2     sigma clamped to 16
+0     noise table lookup from the 12.4 filtered pixel, Sc = 2S + 1,
+      32·ref − Sc and its absolute value
+2     sigma clamped to 256 (1 DN in 8.8)
 3     reciprocal of sigma
-6     ratio of the difference to sigma
-8     motion shift, fallback test
-9     alpha table lookup (knot 16 tied to zero)
-11    alpha forced to zero, product with ref − s
-12    rounding and sum
+6     ratio of the difference to sigma, with msb(sigma) − 4 and
+      pre-shift 1
+8     motion shift, fallback test on the 16-bit index
+9     alpha table lookup (16-bit index, knot 16 tied to zero)
+11    alpha forced to zero, product with 32·ref − Sc, Sc + 16
+12    sum, output bits [28:17]
 13    beat into the output FIFO and to ``stn_wr``
 ===== ===============================================================
 
