@@ -97,15 +97,15 @@ module stn_snr #(
         win_s1 <= band_win_data;
     end
 
-    wire [WIN_W-1:0] win_s12;
+    wire [WIN_W-1:0] win_s11;
 
     stn_snr_delay #(
         .WIDTH(WIN_W),
-        .DEPTH(S_WEIGHT - S_IN)
+        .DEPTH(S_WEIGHT - S_IN - 1)
     ) u_win_delay (
         .clk     (clk),
         .data_in (win_s1),
-        .data_out(win_s12)
+        .data_out(win_s11)
     );
 
     // CONTEXT FIELDS
@@ -157,13 +157,24 @@ module stn_snr #(
 
             // tap k = 5a + b at window row a, column px + 2b
             wire [TAPS*PIX_W-1:0] taps_s1;
-            wire [TAPS*PIX_W-1:0] taps_s12;
+            wire [TAPS*PIX_W-1:0] taps_s11;
 
             for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
                 localparam SPOT = (tap / TAP_SIDE) * WIN_COLS + px + TAP_PITCH * (tap % TAP_SIDE);
 
                 assign taps_s1[tap*PIX_W+:PIX_W]  = win_s1[SPOT*PIX_W+:PIX_W];
-                assign taps_s12[tap*PIX_W+:PIX_W] = win_s12[SPOT*PIX_W+:PIX_W];
+                assign taps_s11[tap*PIX_W+:PIX_W] = win_s11[SPOT*PIX_W+:PIX_W];
+            end
+
+            // Each lane takes its own copy of its taps for the w * t products, so
+            // that a window pixel does not drive the multipliers of two lanes.
+            (* keep *)
+            reg [TAPS*PIX_W-1:0] taps_s12;
+            reg [PIX_W-1:0] center_s12;
+
+            always @(posedge clk) begin
+                taps_s12   <= taps_s11;
+                center_s12 <= win_s11[CENTER*PIX_W+:PIX_W];
             end
 
             stn_snr_pixel u_lane (
@@ -172,7 +183,7 @@ module stn_snr #(
                 .center_s1    (win_s1[CENTER*PIX_W+:PIX_W]),
                 .taps_s1      (taps_s1),
                 .taps_s12     (taps_s12),
-                .center_s12   (win_s12[CENTER*PIX_W+:PIX_W]),
+                .center_s12   (center_s12),
                 .range_s9     (range_s9),
                 .range_top_s11(range_top_s11),
                 .spatial_s11  (spatial_s11),
