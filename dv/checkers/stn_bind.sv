@@ -5,7 +5,10 @@ bind stn_top stn_top_chk #(
     .SEARCH_RANGE    (SEARCH_RANGE),
     .MAX_READS       (MAX_READS),
     .ADDR_WIDTH      (ADDR_WIDTH)
-) u_top_chk (.*);
+) u_top_chk (
+    .*,
+    .frame_request(ing_sof_req)
+);
 
 bind stn_top stn_top_flush_chk #(
     .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),

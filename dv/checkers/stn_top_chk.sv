@@ -4,7 +4,8 @@ module stn_top_chk #(
     parameter MAX_HEIGHT       = 4096,
     parameter SEARCH_RANGE     = 2,
     parameter MAX_READS        = 8,
-    parameter ADDR_WIDTH       = 32
+    parameter ADDR_WIDTH       = 32,
+    parameter FRAME_REQUEST    = 1   // frame_request is bound to the ingress
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -58,7 +59,8 @@ module stn_top_chk #(
     input logic                          m_axi_bready,
     input logic [1:0]                    m_axi_bresp,
     input logic                          irq_frame_done,
-    input logic                          irq_error
+    input logic                          irq_error,
+    input logic                          frame_request  // the ingress's frame-start request
 );
 
   `include "stn_defs.vh"
@@ -305,16 +307,49 @@ module stn_top_chk #(
     end
   end
 
+  // REGISTER SNAPSHOT
+  // GEOMETRY as the block's snapshot sees it. A write lands at the edge that ends its access
+  // phase, so at the end of a request's first cycle this holds every write that completed before
+  // that cycle and none that completes in it (interface specification, Frames).
+  logic [31:0] geometry;
+  logic request_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      geometry     <= '0;
+      request_seen <= 1'b0;
+    end else begin
+      if (psel && penable && pwrite && pready && paddr[11:2] == REG_GEOMETRY[11:2]) begin
+        for (int i = 0; i < 4; i++) if (pstrb[i]) geometry[8*i+:8] <= pwdata[8*i+:8];
+      end
+      request_seen <= frame_request;
+    end
+  end
+
+  wire request_start = FRAME_REQUEST != 0 && frame_request && !request_seen;
+
+  typedef struct packed {
+    bit tuser;
+    bit tlast;
+  } beat_t;
+
+  function automatic bit legal(int unsigned width, int unsigned height);
+    return width >= MIN_WIDTH && width <= MAX_WIDTH && width % 4 == 0 && height >= MIN_HEIGHT &&
+        height <= MAX_HEIGHT && height % 2 == 0;
+  endfunction
+
   // OUTPUT FRAMING
   // The ingress is followed from the input beats. A beat starts a frame when it carries tuser, or
-  // when no frame is open and no discard runs, and the frame takes GEOMETRY as it was when that
-  // beat was first presented, as the block snapshots it. A frame with illegal geometry is dropped
-  // with its beats up to the next tuser and queues nothing.
-  logic [31:0] geometry;
-  logic [31:0] start_geometry;  // of the beat on the bus
+  // when no frame is open and no discard runs. Accepted beats wait in framing_beats until the
+  // start beat at their front has a snapshot, which is GEOMETRY at the first cycle of the block's
+  // next frame-start request. A frame with illegal geometry is dropped with its beats up to the
+  // next tuser and queues nothing. Without the request (a netlist), a start beat takes GEOMETRY
+  // at the edge after its acceptance, which is the snapshot when it enters an empty input buffer.
+  beat_t framing_beats[$];  // accepted, not yet framed
+  logic [31:0] framing_snapshots[$];
+  bit framing_waits;  // a start beat at the front has no snapshot yet
   int unsigned frame_widths[$];
   int unsigned frame_heights[$];
-  bit input_held;
   bit frame_open;  // input rows still due
   bit dropping;
   bit discarding;  // rest of a row cut at W, up to tlast or tuser
@@ -326,18 +361,13 @@ module stn_top_chk #(
   int unsigned out_row_beats;
   int unsigned out_total;
 
-  function automatic bit legal(int unsigned width, int unsigned height);
-    return width >= MIN_WIDTH && width <= MAX_WIDTH && width % 4 == 0 && height >= MIN_HEIGHT &&
-        height <= MAX_HEIGHT && height % 2 == 0;
-  endfunction
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n || !live) begin
-      if (!rst_n) geometry = '0;
-      start_geometry = '0;
+      framing_beats.delete();
+      framing_snapshots.delete();
+      framing_waits = 0;
       frame_widths.delete();
       frame_heights.delete();
-      input_held = 0;
       frame_open = 0;
       dropping = 0;
       discarding = 0;
@@ -351,26 +381,25 @@ module stn_top_chk #(
     end else begin
       int unsigned width;
       int unsigned height;
-      bit starts;
+      beat_t beat;
+      logic [31:0] snapshot;
 
-      // input frame starts
-      starts = s_axis_tuser || !(frame_open || dropping || discarding);
-      if (s_axis_tvalid && !input_held) begin
-        start_geometry = geometry;
-        width  = int'(geometry[13:0]);
-        height = int'(geometry[28:16]);
-        if (starts && legal(width, height)) begin
-          frame_widths.push_back(width);
-          frame_heights.push_back(height);
-        end
-      end
-      input_held = s_axis_tvalid && !s_axis_tready;
+      // snapshots and accepted beats
+      if (FRAME_REQUEST != 0 ? request_start : framing_waits) framing_snapshots.push_back(geometry);
+      if (s_axis_tvalid && s_axis_tready) framing_beats.push_back({s_axis_tuser, s_axis_tlast});
 
       // input rows
-      if (s_axis_tvalid && s_axis_tready) begin
-        if (starts) begin
-          width  = int'(start_geometry[13:0]);
-          height = int'(start_geometry[28:16]);
+      framing_waits = 0;
+      while (framing_beats.size() > 0) begin
+        beat = framing_beats[0];
+        if (beat.tuser || !(frame_open || dropping || discarding)) begin
+          if (framing_snapshots.size() == 0) begin
+            framing_waits = 1;
+            break;
+          end
+          snapshot = framing_snapshots.pop_front();
+          width = int'(snapshot[13:0]);
+          height = int'(snapshot[28:16]);
           frame_open = legal(width, height);
           dropping = !frame_open;
           discarding = 0;
@@ -378,23 +407,28 @@ module stn_top_chk #(
           frame_height = height;
           frame_col = 0;
           frame_row = 0;
+          if (frame_open) begin
+            frame_widths.push_back(width);
+            frame_heights.push_back(height);
+          end
         end
         if (discarding) begin
-          if (s_axis_tlast) discarding = 0;
+          if (beat.tlast) discarding = 0;
         end else if (frame_open) begin
           frame_col++;
-          if (s_axis_tlast || frame_col == frame_row_beats) begin
-            discarding = !s_axis_tlast;
+          if (beat.tlast || frame_col == frame_row_beats) begin
+            discarding = !beat.tlast;
             frame_col = 0;
             frame_row++;
             if (frame_row == frame_height) frame_open = 0;
           end
         end
+        void'(framing_beats.pop_front());
       end
 
-      if (psel && penable && pwrite && pready && paddr[11:2] == REG_GEOMETRY[11:2]) begin
-        for (int i = 0; i < 4; i++) if (pstrb[i]) geometry[8*i+:8] = pwdata[8*i+:8];
-      end
+      a_request_has_start : assert (framing_snapshots.size() == 0)
+      else $error("frame-start request with no start beat accepted before it");
+      framing_snapshots.delete();
 
       // output frames
       if (m_axis_tvalid && m_axis_tready) begin
@@ -431,7 +465,11 @@ module stn_top_chk #(
   // Output row r of a frame may be presented only once input row min(r + 9, H - 1) of the same
   // frame is in. Frames are paired by their order since reset, which holds only while every
   // input frame is legal and well formed, so the check stops at the first irregular frame
-  // (missing or early tuser, a short or long row, a dropped frame) until the next reset.
+  // (missing or early tuser, a short or long row, a dropped frame) until the next reset. Input
+  // beats wait for their frame's snapshot as in the output framing check.
+  beat_t delay_beats[$];
+  logic [31:0] delay_snapshots[$];
+  bit delay_waits;
   int unsigned in_rows_done[int];  // complete input rows per legal frame since reset
   int unsigned in_heights[int];
   int unsigned in_row_beats[int];
@@ -439,13 +477,14 @@ module stn_top_chk #(
   int unsigned in_beats;  // beats of the current input row
   bit in_frame;
   bit regular;
-  bit delay_held;
-  logic [31:0] delay_geometry;  // taken when a frame's first beat is first presented
   int out_frame;
   int unsigned delay_pos;  // beat of the current output frame
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n || !live) begin
+      delay_beats.delete();
+      delay_snapshots.delete();
+      delay_waits = 0;
       in_rows_done.delete();
       in_heights.delete();
       in_row_beats.delete();
@@ -453,14 +492,14 @@ module stn_top_chk #(
       in_beats = 0;
       in_frame = 0;
       regular = 1;
-      delay_held = 0;
-      delay_geometry = '0;
       out_frame = -1;
       delay_pos = 0;
     end else begin
       int frame;
       int unsigned row;
       int unsigned needed;
+      beat_t beat;
+      logic [31:0] snapshot;
 
       // OUTPUT SIDE, against the input rows of earlier edges
       if (regular && m_axis_tvalid) begin
@@ -484,33 +523,46 @@ module stn_top_chk #(
       end
 
       // INPUT SIDE
-      if (s_axis_tvalid && !delay_held && !in_frame) delay_geometry = geometry;
-      delay_held = s_axis_tvalid && !s_axis_tready;
-      if (regular && s_axis_tvalid && s_axis_tready) begin
+      if (FRAME_REQUEST != 0 ? request_start : delay_waits) delay_snapshots.push_back(geometry);
+      if (s_axis_tvalid && s_axis_tready) delay_beats.push_back({s_axis_tuser, s_axis_tlast});
+      delay_waits = 0;
+      while (regular && delay_beats.size() > 0) begin
+        beat = delay_beats[0];
         if (!in_frame) begin
-          if (s_axis_tuser && legal(int'(delay_geometry[13:0]), int'(delay_geometry[28:16]))) begin
-            in_heights[in_frames]   = int'(delay_geometry[28:16]);
-            in_row_beats[in_frames] = int'(delay_geometry[13:0]) / PPC;
-            in_rows_done[in_frames] = 0;
-            in_frames++;
-            in_frame = 1;
-            in_beats = 0;
-          end else begin
+          if (!beat.tuser) begin
             regular = 0;
+            break;
           end
-        end else if (s_axis_tuser) begin
+          if (delay_snapshots.size() == 0) begin
+            delay_waits = 1;
+            break;
+          end
+          snapshot = delay_snapshots.pop_front();
+          if (!legal(int'(snapshot[13:0]), int'(snapshot[28:16]))) begin
+            regular = 0;
+            break;
+          end
+          in_heights[in_frames]   = int'(snapshot[28:16]);
+          in_row_beats[in_frames] = int'(snapshot[13:0]) / PPC;
+          in_rows_done[in_frames] = 0;
+          in_frames++;
+          in_frame = 1;
+          in_beats = 0;
+        end else if (beat.tuser) begin
           regular = 0;
+          break;
         end
-        if (regular) begin
-          in_beats++;
-          if (s_axis_tlast != (in_beats == in_row_beats[in_frames-1])) regular = 0;
-          if (s_axis_tlast) begin
-            in_beats = 0;
-            in_rows_done[in_frames-1]++;
-            if (in_rows_done[in_frames-1] == in_heights[in_frames-1]) in_frame = 0;
-          end
+        in_beats++;
+        if (beat.tlast != (in_beats == in_row_beats[in_frames-1])) regular = 0;
+        if (beat.tlast) begin
+          in_beats = 0;
+          in_rows_done[in_frames-1]++;
+          if (in_rows_done[in_frames-1] == in_heights[in_frames-1]) in_frame = 0;
         end
+        void'(delay_beats.pop_front());
       end
+      if (!regular) delay_beats.delete();
+      delay_snapshots.delete();
     end
   end
 
