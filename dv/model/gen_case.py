@@ -78,6 +78,13 @@ def place_timed(events, choice, uncertain=uncertain_write):
     for event in events:
         if event[0] == "B":
             seen_beats += 1
+        if event[0] == "P":
+            _, count, offset, addr, data = event
+            target = seen_beats + count
+            if target >= len(beats):
+                raise m.ModelError("held write of 0x%03X after the last beat" % addr)
+            before.setdefault(beats[target], []).append(("W", addr, data))
+            continue
         if event[0] != "T":
             continue
         _, name, count, offset, kind, addr, data, _ = event
@@ -102,7 +109,7 @@ def place_timed(events, choice, uncertain=uncertain_write):
     if ambiguous > 1:
         raise m.ModelError("more than one timed write of uncertain effect")
     for index, event in enumerate(events):
-        if event[0] == "T":
+        if event[0] in ("T", "P"):
             continue
         placed.extend(before.get(index, []))
         placed.append(event)
@@ -186,6 +193,10 @@ def stim_lines(events, reads, masks, digits):
             _, name, count, offset, access, addr, data, mask = event
             line = "T %s %d %d %s %03x %08x" % (TIMED_EVENTS[name], count, offset, access, addr, data)
             body.append(line + (" %08x" % mask if access == "R" else ""))
+        elif kind == "P":
+            body.append("P %d %d %03x %08x" % event[1:])
+        elif kind == "S":
+            body.append("S %d %d" % event[1:])
         elif kind == "G":
             body.append("G %d %d %d" % event[1:])
         elif kind == "K":

@@ -152,6 +152,23 @@ class Scenario:
         self.timed(event, offset, count)
         self.events.append(("T", event, count, offset, "R", addr, expected & mask, mask))
 
+    def write_held(self, offset, addr, data, count=0):
+        """APB write completing `offset` clocks after the first presentation of an input beat,
+        while the block still holds that beat at the port or in the cycle it takes it. The
+        testbench fails when the beat is taken earlier. The write is in the snapshot of a frame
+        that the beat starts, because the copy follows the beat's acceptance. count as in
+        write_at."""
+        if offset < 2:
+            raise ValueError("a held write completes 2 clocks after the presentation at the earliest")
+        if count < 0:
+            raise ValueError("negative occurrence")
+        self.events.append(("P", count, offset, addr, data & 0xFFFFFFFF))
+
+    def sink_stalls(self, percent, run=1):
+        """Output stalls from this point of the stimulus, as the sink_stall_pct and
+        sink_stall_run plusargs"""
+        self.events.append(("S", percent, run))
+
     def background_reads(self, low, high, seed="background"):
         """Read the ID, status and statistics registers every low to high clocks"""
         if not 1 <= low <= high:

@@ -170,7 +170,9 @@ module tb_top #(
       .bresp  (m_axi_bresp)
   );
 
+  `define STN_TB_EXTRA_COMMANDS
   `include "stn_tb_common.svh"
+  `undef STN_TB_EXTRA_COMMANDS
 
   // MEMORY ERRORS
   task automatic inject_error(input string channel, input longint unsigned address, input int count,
@@ -242,5 +244,68 @@ module tb_top #(
     finish_test();
   endtask
 
+  // HELD START BEATS
+  // A write timed on a beat's presentation that must complete while the block still holds the
+  // beat at the port, or in the cycle of its acceptance. The beat's snapshot comes after its
+  // acceptance, so the write is in it.
+  int held_beat = 0;  // acceptance count of the beat, 0 for none
+  logic [11:0] held_addr;
+  logic [31:0] held_data;
+  bit held_written = 0;
+  int beats_in = 0;
+
+  always @(posedge clk) begin
+    if (held_beat > 0 && presented_count >= held_beat && psel && penable && pready && pwrite &&
+        paddr == held_addr && pwdata == held_data)
+      held_written = 1;
+    if (rst_n && s_axis_tvalid && s_axis_tready) begin
+      beats_in++;
+      if (beats_in == held_beat) begin
+        if (!held_written)
+          fail($sformatf("input beat %0d accepted at edge %0d before its held write of %03h completed",
+                         held_beat, cycle + 1, held_addr));
+        held_beat = 0;
+      end
+    end
+  end
+
+  // P count offset addr data: write timed like T PRES, with the beat held until it completes
+  // S percent run: sink stalls from here on, as the plusargs sink_stall_pct and sink_stall_run
+  task automatic extra_command(input string command, input string line, input int line_number,
+                               output bit known);
+    timed_t access;
+    longint unsigned address;
+    logic [31:0] value;
+    int count;
+    int offset;
+    known = 1;
+    case (command)
+      "P": begin
+        if ($sscanf(line, "%s %d %d %h %h", command, count, offset, address, value) != 5 || offset < 2)
+          fail($sformatf("stim.txt line %0d: bad held write %s", line_number, line));
+        access        = '0;
+        access.line   = line_number;
+        access.mask   = '1;
+        access.kind   = EV_PRESENT;
+        access.offset = offset;
+        access.addr   = address[11:0];
+        access.data   = value;
+        access.write  = 1;
+        access.target = presented_count + count + 1;
+        held_beat     = access.target;
+        held_addr     = access.addr;
+        held_data     = access.data;
+        held_written  = 0;
+        arm_timed(access);
+      end
+      "S": begin
+        if ($sscanf(line, "%s %d %d", command, count, offset) != 3)
+          fail($sformatf("stim.txt line %0d: bad sink setting %s", line_number, line));
+        sink_stall_pct = count;
+        sink_stall_run = offset;
+      end
+      default: known = 0;
+    endcase
+  endtask
 
 endmodule
