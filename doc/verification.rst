@@ -50,7 +50,8 @@ Structure
   placed after it is not.
 - A write timed on a beat (see Timed accesses) is applied before that beat
   when it completes before the beat is first presented, and after it
-  otherwise. A write that completes in the presentation cycle of a frame's
+  otherwise. A held write (``P``) completes before the beat is accepted, so
+  it is applied before the beat. A write that completes in the presentation cycle of a frame's
   first beat may or may not be in the snapshot, so the generator runs the
   model both ways and expects either result (see below).
 - When a frame's last input row is in (or an early start of frame ends it),
@@ -270,6 +271,14 @@ Event     Edge
 ``IRQE``  rise of ``irq_error``, which needs IRQ_ENABLE[1]
 ========= ==================================================================
 
+``P <k> <offset> <a> <d>`` is a write timed on ``PRES`` that must also
+complete while the block holds the beat at the port, or in the cycle in
+which it takes it. The test fails when the beat is accepted earlier. The
+frame-start request of that beat comes after its acceptance, so the write is
+in the snapshot of a frame that the beat starts. ``S <percent> <run>`` sets
+the sink's stalls from that line on, as the plusargs ``sink_stall_pct`` and
+``sink_stall_run`` do.
+
 The setup phase goes out in the cycle before, so an access reacting to an
 event completes two edges after it at the earliest, and the scenario API
 refuses smaller offsets for every event but ``PRES``. For ``PRES`` the driver
@@ -398,6 +407,8 @@ Command                                    Action
 ``Q WR <addr> <k>``                        the k-th write burst containing addr gets SLVERR
 ``T <event> <k> <offset> W <a> <d>``       write completing ``offset`` edges after the (k + 1)-th event
 ``T <event> <k> <offset> R <a> <e> <m>``   timed read, error if the masked value differs
+``P <k> <offset> <a> <d>``                 timed write on ``PRES`` that must complete before the beat is taken
+``S <percent> <run>``                      sink stalls from here on
 ``G <lo> <hi> <seed>``                     background reads every lo to hi clocks, ``G 0 0 0`` stops them
 ``K <bit>``                                outcome of the last timed W1C write of IRQ_STATUS[bit]
 ``H <bit> <n>``                            at least n such writes landed at the raising edge
@@ -441,8 +452,8 @@ pready                ``pready`` high in every access phase
 interrupt masking     ``irq_frame_done`` and ``irq_error`` only while their IRQ_ENABLE bit,
                       followed from the APB writes, is set
 output framing        each output frame belongs to a legal input frame and has the geometry
-                      in force when that frame's first beat was presented: ``tuser`` on its
-                      first beat only, ``tlast`` every W/P beats, W·H/P beats in all
+                      of that frame's snapshot: ``tuser`` on its first beat only, ``tlast``
+                      every W/P beats, W·H/P beats in all
 line delay            the first beat of output row r is presented only after input row
                       min(r + 9, H − 1) of the same frame was accepted
 reconfiguration flush in the cycle of ``regs_flush``, ``rd_busy`` is low with no read
@@ -459,13 +470,29 @@ A burst that completes at a clock edge no longer holds its range for a burst
 accepted at the same edge. The output framing check follows GEOMETRY from
 the APB writes and the ingress from the input beats. A beat starts a frame
 when it carries ``tuser``, or when it follows reset or the last row of a
-frame and no discard is running, and the frame takes GEOMETRY as it was when
-that beat was first presented. A frame with illegal geometry queues nothing,
-and its beats up to the next ``tuser`` start no frame. The block copies the
-registers later when the start beat waits behind other beats in the input
-buffer (interface specification, Frames), so a GEOMETRY write that completes
-between the beat's presentation and that copy is framed differently by the
-check and by the block. No case writes GEOMETRY in that window.
+frame and no discard is running. The frame takes GEOMETRY as the snapshot
+does (interface specification, Frames): the checker is bound to the
+ingress's frame-start request, and a frame's geometry is GEOMETRY with every
+write that completed before the request's first cycle. Accepted beats wait
+in the checker until the start beat ahead of them has its request, and a
+request with no start beat accepted before it fails. A frame with illegal
+geometry queues nothing, and its beats up to the next ``tuser`` start no
+frame. The line delay check takes its frames' geometry the same way. The
+gate-level bench has no request to bind, so there a start beat takes
+GEOMETRY at the edge after its acceptance, which is the snapshot of a beat
+accepted into an empty input buffer. Its cases write no GEOMETRY while a
+start beat waits.
+
+``stn_ingress_chk``, bound in the benches of all blocks, checks when the
+request is raised. It mirrors the input buffer from the port and the
+buffer's pops, and follows the open frame from its granted start beat with
+the geometry of its context. A ``tuser`` beat must be requested in the cycle
+after its acceptance when every beat ahead of it in the buffer belongs to
+the open frame, and otherwise in the cycle after it reaches the head. A
+missing start of frame must be requested at the head, never earlier. A
+pairing answer of the HDR merge (a skip or a frame end) discards beats that
+this mirror does not follow, so from then until reset only the order of the
+requests is checked.
 
 The line delay check pairs input and output frames by their order since
 reset. That pairing is only safe while every input frame is legal and well
@@ -548,6 +575,9 @@ motion vectors at frame edges and corners,             edge_vectors
 dx = ±4 at the first and last block columns
 smallest frames, partial blocks, W = 4 mod 8           small_frames
 register snapshot, writes during a frame               reg_write_mid_frame, sof_snapshot_wait
+GEOMETRY written while a frame's start beat waits at   geometry_held_start,
+the port behind the previous frame's last row, with    geometry_held_missing_sof
+and without ``tuser``
 frame start waiting for a free context                 sof_snapshot_wait
 SCENE_CUT for exactly one frame                        scene_cut_mid
 SCENE_CUT written one edge before, in and after the    scene_cut_snapshot
