@@ -51,9 +51,9 @@ Structure
 - A write timed on a beat (see Timed accesses) is applied before that beat
   when it completes before the beat is first presented, and after it
   otherwise. A held write (``P``) completes before the beat is accepted, so
-  it is applied before the beat. A write that completes in the presentation cycle of a frame's
-  first beat may or may not be in the snapshot, so the generator runs the
-  model both ways and expects either result (see below).
+  it is applied before the beat. A write that completes in the presentation
+  cycle of a frame's first beat may or may not be in the snapshot, so the
+  generator runs the model both ways and expects either result (see below).
 - When a frame's last input row is in (or an early start of frame ends it),
   the model decides REF_PRESENT and REF_VALID, reads the previous frame's
   buffer through the packed memory image with the armed read errors, and runs
