@@ -475,10 +475,6 @@ so it is not part of the release.
   input back about 0.3% of the time at W = 4096. With the target's 64 clocks of blanking there is no loss.
 - Rows of 256 pixels or fewer, with 300-cycle memory latency, fetch and write back below 4 pixels
   per clock, because bursts stop at row ends. No target covers that case.
-- The output framing check of `stn_top_chk` takes a frame's GEOMETRY when its first beat is
-  presented. When that beat waits behind other beats in the input buffer, the block copies the
-  registers later (interface specification, Frames), so a GEOMETRY write between the two would be
-  framed differently by the check and by the block. No case writes GEOMETRY in that window.
 - The vectors of a block row that contains a flagged input row are searched on its zero-padded data.
   Rows inside the flag footprint are spatial-only; other rows of that block row blend with those
   vectors, limited by the motion table's fallback.
