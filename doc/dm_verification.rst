@@ -77,6 +77,15 @@ The format is that of stn_top, except as follows.
 - A timed write of a shadowed register must be timed on an input beat
   (``PRES`` or ``ACC``). One write of uncertain effect per case is modelled
   both ways, as in stn_top.
+- ``S period`` paces the sink, which then takes one beat and holds
+  ``m_axis_tready`` low for period − 1 clocks. ``S period offset`` makes the
+  change offset clocks after the next beat is presented, and period 0 gives
+  the sink back its random stalls.
+- ``P offset addr data`` is a write that completes offset clocks after the
+  next beat is presented, while that beat still waits at the port. The model
+  puts it ahead of the beat, because a write that completes no later than a
+  start beat's acceptance is in that frame's snapshot. The testbench fails
+  the case if the beat is accepted first.
 - model_frames.npz holds per frame the input, the output, the row flags, the
   green and diagonal decisions and, where the scenario gives it, the true RGB
   of the scene.
@@ -87,7 +96,7 @@ Testbench
 ``tb_dm_top`` (dv/tb/tb_dm.f) shares the driver, source, APB master, sink,
 scoreboard and watchdog with the top-level testbench through
 stn_tb_common.svh. Only the DUT, the background read set and the end of test
-are its own.
+are its own, with the sink pacing and held-beat writes of stn_tb_pace.svh.
 
 ================== =====================================================================
 Part               Role
@@ -96,8 +105,9 @@ driver             runs stim.txt line by line, including ``X n 1`` and timed acc
 stream source      presents one beat per ``B`` command until it is accepted
 APB master         plain and timed accesses, partial ``pstrb`` writes, background reads
                    of the nine status registers
-output sink        random ``m_axis_tready`` from ``sink_stall_pct``, holds a frame's last
-                   beat for an access timed before its acceptance, writes out_beats.txt
+output sink        random ``m_axis_tready`` from ``sink_stall_pct`` or one beat per ``S``
+                   period, holds a frame's last beat for an access timed before its
+                   acceptance, writes out_beats.txt
 scoreboard         compares every output beat in order with expect.txt
 input stall count  cycles with ``s_axis_tvalid`` high and ``s_axis_tready`` low after the
                    first beat, written to ready_drop.txt

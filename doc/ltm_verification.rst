@@ -35,6 +35,14 @@ runner. It runs on the simulator and on Verilator. The sink compares every
 output beat, the status and statistics registers after each frame, and the
 interrupt lines.
 
+For writes timed against a held start beat the testbench takes two stimulus
+lines of the demosaic testbench. ``S period [offset]`` paces the sink to one
+beat every period clocks, from now or from offset clocks after the next beat
+is presented, and period 0 ends the pacing. ``P offset addr data pslverr``
+is a write that completes offset clocks after the next beat is presented,
+while that beat still waits at the port. The model applies it ahead of the
+beat, and the testbench fails the case if the beat is accepted first.
+
 Bound checkers
 --------------
 

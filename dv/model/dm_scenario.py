@@ -11,7 +11,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import gen_case  # noqa: E402
 import stn_dm_model as dm  # noqa: E402
 import stn_model as m  # noqa: E402
-from gen_case import hex_width, merge_expect, stim_lines, write_stimulus  # noqa: E402
+from gen_case import (PacedSink, check_held_write, hex_width, merge_expect, paced_line,  # noqa: E402
+                      stim_lines, write_stimulus)
 from scenario import Scenario, Scenes  # noqa: E402
 
 DEFAULT_PLUSARGS = {"sink_stall_pct": 0, "src_seed": 1, "sink_seed": 3, "watchdog": 200000}
@@ -93,7 +94,7 @@ class DmScenes(Scenes):
 
 # SCENARIO BUILDER
 
-class DmScenario(Scenario):
+class DmScenario(PacedSink, Scenario):
     block = "dm"
 
     def __init__(self, name):
@@ -202,9 +203,12 @@ def simulate(scenario, events):
     model = dm.DmModel(scenario.build)
     reads = []
     presenting = False
-    for event in events:
+    for index, event in enumerate(events):
         kind = event[0]
-        if kind == "W":
+        if kind == "P":
+            check_held_write(events, index)
+            model.write(event[2], event[3])
+        elif kind == "W":
             if presenting and (event[1] & 0xFFC) not in NO_SNAPSHOT:
                 raise m.ModelError("write of 0x%03X races the beat presented through a reset" % event[1])
             model.write(event[1], event[2], event[3] if len(event) > 3 else 0xF)
@@ -247,7 +251,23 @@ def run_model(scenario):
     model.merged_expect = expect
 
     digits = hex_width(12 * scenario.build["PIXELS_PER_CLOCK"])
-    return model, stim_lines(scenario.events, reads, masks, digits)
+    return model, bench_lines(scenario.events, reads, masks, digits)
+
+
+def bench_lines(events, reads, masks, digits):
+    """stim.txt lines, with the sink pacing and held-beat writes of this testbench"""
+    lines = []
+    read_index = 0
+    for event in events:
+        kind = event[0]
+        if kind in ("S", "P"):
+            lines.append(paced_line(event))
+        else:
+            count = 1 if kind == "R" else 0
+            lines.extend(stim_lines([event], reads[read_index:read_index + count],
+                                    masks[read_index:read_index + count], digits))
+            read_index += count
+    return lines
 
 
 def write_case(scenario, model, stim, out, drain_marks=True):

@@ -154,6 +154,39 @@ def merge_expect(first, second):
     return first[:low] + [("A", high - low)] + first[low:high] + second[low:high] + first[high:]
 
 
+class PacedSink:
+    """Sink pacing and held-beat writes, for the block benches that take S and P lines"""
+
+    def pace_sink(self, period, offset=None):
+        """The sink takes one beat every period clocks, from now or from offset clocks after the
+        next beat is presented. Period 0 ends the pacing."""
+        if period < 0 or (offset is not None and offset < 0):
+            raise ValueError("sink pacing %d from %s" % (period, offset))
+        self.events.append(("S", period, offset))
+
+    def write_held(self, offset, addr, data):
+        """APB write completing offset clocks after the next beat is presented, while that beat
+        still waits at the port, so it is in the snapshot of a frame the beat starts. The
+        testbench fails the case when the beat is taken earlier."""
+        if offset < 2:
+            raise ValueError("a held-beat write completes 2 clocks after the presentation at the earliest")
+        self.events.append(("P", offset, addr, data & 0xFFFFFFFF))
+
+
+def check_held_write(events, index):
+    """A held-beat write goes to the model ahead of its beat, so nothing else may come between"""
+    following = [event[0] for event in events[index + 1:] if event[0] != "S"]
+    if not following or following[0] != "B":
+        raise m.ModelError("a held-beat write of 0x%03X must come right before its beat" % events[index][2])
+
+
+def paced_line(event):
+    """stim.txt line of an S or P event"""
+    if event[0] == "S":
+        return "S %d" % event[1] if event[2] is None else "S %d %d" % event[1:]
+    return "P %d %03x %08x" % event[1:]
+
+
 def stim_lines(events, reads, masks, digits):
     """stim.txt lines of the events, each read expecting its model value under its mask"""
     body = []

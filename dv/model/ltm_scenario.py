@@ -10,7 +10,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_case  # noqa: E402
 import stn_ltm_model  # noqa: E402
-from gen_case import hex_width, merge_expect, write_stimulus  # noqa: E402
+from gen_case import PacedSink, check_held_write, hex_width, merge_expect, paced_line, write_stimulus  # noqa: E402
 from hdr_scenario import read_consts  # noqa: E402
 from scenario import TIMED_EVENTS, Scenario, Scenes  # noqa: E402
 from stn_model import ModelError  # noqa: E402
@@ -283,7 +283,7 @@ class LtmScenes(Scenes):
 
 
 # SCENARIO BUILDER
-class LtmScenario(Scenario):
+class LtmScenario(PacedSink, Scenario):
     block = "ltm"
 
     def __init__(self, name):
@@ -385,9 +385,12 @@ def simulate(scenario, events):
     model = LtmPortModel(scenario.build)
     reads = []
     presenting = False
-    for event in events:
+    for index, event in enumerate(events):
         kind = event[0]
-        if kind == "W":
+        if kind == "P":
+            check_held_write(events, index)
+            model.write(event[2], event[3])
+        elif kind == "W":
             if presenting and (event[1] & 0xFFC) not in (REG["IRQ_STATUS"], REG["IRQ_ENABLE"],
                                                           REG["ERR_STATUS"]):
                 raise ModelError("write of 0x%03X races the beat presented through a reset" % event[1])
@@ -493,7 +496,9 @@ def stim_lines(scenario, reads, masks, close_reads):
                 data |= (int(pixel) & 0xFFFF) << (IN_BITS * index)
             lines.append("B %0*x %d %d %d" % (digits, data, tuser, tlast, gap))
             continue
-        if kind == "T" and isinstance(event[6], tuple):
+        if kind in ("S", "P"):
+            line = paced_line(event)
+        elif kind == "T" and isinstance(event[6], tuple):
             _, name, count, offset, access, addr, _, mask = event
             value = close_reads[close_index] & mask
             close_index += 1
@@ -511,14 +516,14 @@ def stim_lines(scenario, reads, masks, close_reads):
 
 
 def with_slverr(line):
-    """W, R and T lines end with the pslverr of the access, 1 for an unmapped address. A W line
-    then always carries its byte strobes."""
+    """W, R, T and P lines end with the pslverr of the access, 1 for an unmapped address. A W
+    line then always carries its byte strobes."""
     words = line.split()
-    if words[0] not in ("W", "R", "T"):
+    if words[0] not in ("W", "R", "T", "P"):
         return line
     if words[0] == "W" and len(words) == 3:
         words.append("f")
-    addr = words[5] if words[0] == "T" else words[1]
+    addr = words[{"T": 5, "P": 2}.get(words[0], 1)]
     words.append("0" if LtmRegisters.mapped(int(addr, 16)) else "1")
     return " ".join(words)
 

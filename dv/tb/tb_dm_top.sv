@@ -82,7 +82,10 @@ module tb_dm_top #(
       .irq_error     (irq_error)
   );
 
+  `define STN_TB_EXTRA_COMMANDS
   `include "stn_tb_common.svh"
+  `undef STN_TB_EXTRA_COMMANDS
+  `include "stn_tb_pace.svh"
 
   // NO MEMORY PORT
   task automatic inject_error(input string channel, input longint unsigned address, input int count,

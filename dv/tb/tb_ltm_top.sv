@@ -77,8 +77,11 @@ module tb_ltm_top #(
   );
 
   `define STN_TB_SLVERR_WORD
+  `define STN_TB_EXTRA_COMMANDS
   `include "stn_tb_common.svh"
+  `undef STN_TB_EXTRA_COMMANDS
   `undef STN_TB_SLVERR_WORD
+  `include "stn_tb_pace.svh"
 
   // NO MEMORY PORT
   task automatic inject_error(input string channel, input longint unsigned address, input int count,
