@@ -144,7 +144,10 @@ stn_dm_top_chk       a_quiet_in_reset,               no ready, valid or interrup
                      a_pready, a_apb_known           answer
 \                    a_irq_masked                    interrupts only with their IRQ_ENABLE bit
 \                    a_out_has_input, a_out_sof,     each legal input frame gives one output frame
-                     a_out_eol                       of its programmed shape, in order
+                     a_out_eol                       of its snapshot's shape, in order
+\                    a_snapshot_placed,              every frame-start request belongs to a beat
+                     a_start_requested               that opens a frame, and every such beat is
+                                                     requested
 stn_dm_regs_chk      a_ack_req, a_ack_pulse,         frame-start handshake and drop
                      a_drop_ack
 \                    a_turn, a_grant_free,           contexts granted in turn and only when free,
@@ -176,6 +179,17 @@ stn_dm_ram_chk       a_one_access, a_addr_range,     every RAM wrapper of the bu
                      a_wdata_known                   access per clock, address in range
 ==================== =============================== ================================================
 
+stn_dm_top_chk follows the ingress from the ports. It keeps the accepted
+beats in a copy of the input buffer and places them in frames in order. A
+beat that opens a frame waits there for the frame's snapshot, which is the
+GEOMETRY value of the checker's own register copy in the first cycle of the
+ingress's frame-start request (``ing_sof_req``, connected by the bind). A
+write that completes before that cycle is therefore in the snapshot, as the
+interface specifies (Frames). The frame is then dropped or gives one output
+frame of that shape. The netlist testbench binds the checker to the
+testbench, so the request is taken from the ingress instance by its
+hierarchical name.
+
 The line delay is checked from the row times that tb_dm_top writes to
 row_times.txt, the edges of the first and last accepted beat of every input
 and output row. The ``line_delay`` measurement of dm_targets.py requires
@@ -200,6 +214,8 @@ all four Bayer phases, phase change between frames   dm_phases, dm_accuracy_targ
 mirrored edges on all four sides                     dm_mirror_edges, dm_small_frames
 smallest legal frames, W = 20, H = 10                dm_small_frames, dm_build_ppc2
 geometry change between frames without draining      dm_geometry_change
+GEOMETRY written while a start beat waits behind a   dm_geometry_held_start,
+full input buffer, with and without ``tuser``        dm_geometry_held_missing_sof
 frame start waiting for a free context               dm_small_frames, dm_no_blanking
                                                      (a_grant_free)
 snapshot, writes inside a frame, writes timed at     dm_reg_write_mid_frame
