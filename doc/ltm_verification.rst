@@ -54,7 +54,10 @@ AXI-Stream handshakes         tdata, tuser and tlast stable while valid and not 
 APB                           pready high outside reset; pslverr only on unmapped addresses
 output cell                   never written without a reserved entry; never overflows
 RAM wrapper                   at most one access per RAM per clock
-one output per input pixel    per frame, W·H output pixels, tuser once, tlast every W/P beats
+one output per input pixel    per frame, W·H output pixels, tuser once, tlast every W/P beats,
+                              W and H from the frame's snapshot (below)
+frame-start requests          every request belongs to an accepted beat that opens a frame, and
+                              every such beat is requested
 level stores                  no store refuses a row (st_full never asserted at a write)
 row order                     every level's rows written in order within a frame, frame by
                               frame, with the writer's ctx
@@ -62,6 +65,15 @@ line delay                    no output row starts before input row min(r + 61, 
                               frame is written
 statistics sets               a G3 sample, quad or pixel is counted in the set of its row's ctx
 ============================= =================================================================
+
+stn_ltm_top_chk follows the ingress from the ports. It keeps the accepted
+beats in a copy of the input buffer and places them in frames in order. A
+beat that opens a frame waits there for the frame's snapshot, which is the
+GEOMETRY value of the checker's own register copy in the first cycle of the
+ingress's frame-start request (``ing_sof_req``, connected by the bind). A
+write that completes before that cycle is therefore in the snapshot, as the
+interface specifies (Frames). The frame is then dropped or gives one output
+frame of that shape.
 
 Directed cases
 --------------
@@ -80,6 +92,9 @@ ltm_register_write_mid_frame   writes to every shadowed register during a frame,
                                before, the cycle of and the cycle after the start beat
 ltm_geometry_change            back-to-back frames of different geometry, weights and tables
 ltm_two_contexts_wait          a frame start presented while two frames are open
+ltm_geometry_held_start        GEOMETRY written while the next start beat waits behind a full
+                               input buffer, 68 x 64 then 64 x 64, the new geometry taken
+ltm_geometry_held_missing_sof  the same with that beat sent without tuser
 ltm_short_line_top             a short row near the top and one near the bottom of a frame,
                                padded-quad substitution, bit-exact
 ltm_short_line_w3840           short row 101 ending at beat 400 of 960

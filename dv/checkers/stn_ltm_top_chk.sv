@@ -27,7 +27,8 @@ module stn_ltm_top_chk #(
     input logic                           pready,
     input logic                           pslverr,
     input logic                           irq_frame_done,
-    input logic                           irq_error
+    input logic                           irq_error,
+    input logic                           ing_sof_req
 );
 
   `include "stn_ltm_consts.vh"
@@ -38,9 +39,8 @@ module stn_ltm_top_chk #(
   localparam int P = PIXELS_PER_CLOCK;
 
   typedef struct {
-    int  row_beats;
-    int  rows;
-    bit  uncertain;  // the geometry changed in the snapshot window
+    int row_beats;
+    int rows;
   } frame_t;
 
   // RESET WINDOW
@@ -163,15 +163,21 @@ module stn_ltm_top_chk #(
 
   // INPUT AND OUTPUT FRAMES
   // The ingress is followed from the ports: which accepted beats open a frame, which frames are
-  // dropped for their geometry, and the geometry of the snapshot. A beat takes the geometry of
-  // the cycle it is first presented in, and a write that changes it in that cycle or the next
-  // leaves the frame's shape open. Every legal input frame must then give one output frame of
-  // exactly its programmed shape, in order.
-  logic        on_bus;  // a beat has been presented and not yet taken
-  logic [31:0] present_geometry;
-  logic        present_uncertain;
-  logic        window_open;  // the cycle after a presentation
-  logic        pushed_at_present;  // the last frame opened in its presentation cycle
+  // dropped for their geometry, and where every row ends. Accepted beats wait in a copy of the
+  // input buffer until the frame they belong to is known. A frame takes GEOMETRY as the block
+  // snapshots it, which is the shadow above in the first cycle of the ingress's frame-start
+  // request (ing_sof_req), so a write that completes before that cycle is in and a later one
+  // is not. Every legal input frame must then give one output frame of exactly that shape.
+  localparam int BUFFER_BEATS = 16;
+
+  typedef struct packed {
+    bit user;
+    bit last;
+  } beat_t;
+
+  logic        request_q;
+  beat_t       buffered[$];  // accepted beats not yet placed in a frame
+  logic [31:0] snapshots[$];  // copies taken for frame starts not yet placed
   logic        in_frame;
   logic        dropping;
   logic        discarding;
@@ -182,23 +188,25 @@ module stn_ltm_top_chk #(
   frame_t      expected[$];
   int          frames_taken;
   int          frames_dropped;
+  int          snapshots_left;
+  int          buffered_beats;
   int          frames_ended;  // input frames whose last row is in, or cut by a frame start
   int          frames_sent;
+  logic        walked_drop;  // covers of the last cycle's placed beats
+  logic        walked_discard;
+  logic        walked_drop_end;
 
   logic        out_open;
   int          out_rows;
   int          out_col;
   int          out_row_beats;
   int          out_height;
-  logic        out_uncertain;
 
   // head of the expected frames, kept in plain variables for the assertions
   logic        head_valid;
   int          head_row_beats;
-  logic        head_uncertain;
 
-  wire         presented_now = live && s_axis_tvalid && !on_bus;
-  wire         changes_now = geometry_next != geometry;
+  wire         copy_now = ing_sof_req && !request_q;
 
   function automatic bit legal(logic [31:0] value);
     int width = int'(value[WIDTH_W-1:0]);
@@ -209,104 +217,123 @@ module stn_ltm_top_chk #(
 
   always @(posedge clk or negedge rst_n) begin
     logic [31:0] frame_geometry;
-    bit          frame_uncertain;
     bit          opens;
-    bit          ended;
     int          rows;
     int          beats;
     int          row_beats;
     int          height;
     int          col;
-    bit          uncertain;
-    frame_t      frame;
+    bit          frame;
+    bit          drop;
+    bit          discard;
+    int          taken;
+    int          dropped;
+    int          ended;
+    beat_t       head;
+    frame_t      entry;
     if (!rst_n || !live) begin
-      on_bus            <= 1'b0;
-      present_uncertain <= 1'b0;
-      window_open       <= 1'b0;
-      pushed_at_present <= 1'b0;
-      in_frame          <= 1'b0;
-      dropping          <= 1'b0;
-      discarding        <= 1'b0;
-      in_rows           <= 0;
-      in_beats          <= 0;
-      out_open          <= 1'b0;
-      out_uncertain     <= 1'b0;
+      request_q       <= 1'b0;
+      in_frame        <= 1'b0;
+      dropping        <= 1'b0;
+      discarding      <= 1'b0;
+      in_rows         <= 0;
+      in_beats        <= 0;
+      out_open        <= 1'b0;
+      buffered.delete();
+      snapshots.delete();
       expected.delete();
-      head_valid        <= 1'b0;
-      frames_ended      <= 0;
-      frames_sent       <= 0;
+      snapshots_left  <= 0;
+      buffered_beats  <= 0;
+      walked_drop     <= 1'b0;
+      walked_discard  <= 1'b0;
+      walked_drop_end <= 1'b0;
+      head_valid      <= 1'b0;
+      frames_ended    <= 0;
+      frames_sent     <= 0;
       if (!rst_n) begin
-        present_geometry <= '0;
-        in_row_beats     <= 0;
-        in_height        <= 0;
-        out_rows         <= 0;
-        out_col          <= 0;
-        out_row_beats    <= 0;
-        out_height       <= 0;
-        head_row_beats   <= 0;
-        head_uncertain   <= 1'b0;
+        in_row_beats   <= 0;
+        in_height      <= 0;
+        out_rows       <= 0;
+        out_col        <= 0;
+        out_row_beats  <= 0;
+        out_height     <= 0;
+        head_row_beats <= 0;
       end
     end else begin
-      // snapshot window
-      on_bus <= s_axis_tvalid && !s_axis_tready;
-      window_open <= presented_now;
-      frame_geometry = presented_now ? geometry : present_geometry;
-      frame_uncertain = presented_now ? changes_now : present_uncertain || (window_open && changes_now);
-      if (presented_now) present_geometry <= geometry;
-      present_uncertain <= frame_uncertain;
-      if (pushed_at_present && window_open && changes_now && expected.size() > 0)
-        expected[expected.size()-1].uncertain = 1'b1;
-      pushed_at_present <= 1'b0;
+      // snapshot and accepted beat
+      request_q <= ing_sof_req;
+      if (copy_now) snapshots.push_back(geometry);
+      if (in_beat) buffered.push_back('{s_axis_tuser, s_axis_tlast});
 
-      // input beat
-      if (in_beat) begin
-        opens = s_axis_tuser || (!in_frame && !dropping && !discarding);
-        rows = in_rows;
-        beats = in_beats;
-        row_beats = in_row_beats;
-        height = in_height;
-        ended = 0;
-        if (opens && s_axis_tuser && in_frame) frames_ended <= frames_ended + 1;
+      // Beats are placed in order, and a beat that opens a frame waits for its snapshot
+      frame = in_frame;
+      drop = dropping;
+      discard = discarding;
+      rows = in_rows;
+      beats = in_beats;
+      row_beats = in_row_beats;
+      height = in_height;
+      taken = frames_taken;
+      dropped = frames_dropped;
+      ended = frames_ended;
+      walked_drop <= 1'b0;
+      walked_discard <= 1'b0;
+      walked_drop_end <= 1'b0;
+      while (buffered.size() > 0) begin
+        head = buffered[0];
+        opens = head.user || (!frame && !drop && !discard);
+        if (opens && snapshots.size() == 0) break;
+        void'(buffered.pop_front());
+        if (drop) walked_drop <= 1'b1;
+        if (drop && head.user) walked_drop_end <= 1'b1;
+        if (discard && !opens) walked_discard <= 1'b1;
+        if (opens && head.user && frame) ended++;
         if (opens) begin
-          dropping   <= !legal(frame_geometry);
-          discarding <= 1'b0;
-          in_frame   <= legal(frame_geometry);
+          frame_geometry = snapshots.pop_front();
+          drop = !legal(frame_geometry);
+          discard = 1'b0;
+          frame = !drop;
           rows = 0;
           beats = 0;
-          if (legal(frame_geometry)) begin
-            frame.row_beats = int'(frame_geometry[13:0]) / P;
-            frame.rows = int'(frame_geometry[28:16]);
-            frame.uncertain = frame_uncertain;
-            expected.push_back(frame);
-            pushed_at_present <= presented_now;
-            frames_taken <= frames_taken + 1;
-            row_beats = frame.row_beats;
-            height = frame.rows;
+          if (drop) begin
+            dropped++;
           end else begin
-            frames_dropped <= frames_dropped + 1;
+            entry.row_beats = int'(frame_geometry[13:0]) / P;
+            entry.rows = int'(frame_geometry[28:16]);
+            expected.push_back(entry);
+            taken++;
+            row_beats = entry.row_beats;
+            height = entry.rows;
           end
         end
-        if (discarding && !opens) begin
-          if (s_axis_tlast) discarding <= 1'b0;
-        end else if ((in_frame && !opens) || (opens && legal(frame_geometry))) begin
+        if (discard && !opens) begin
+          if (head.last) discard = 1'b0;
+        end else if (frame) begin
           // a row ends at tlast or at W, and a row cut at W discards the rest up to tlast
           beats++;
-          if (s_axis_tlast || beats == row_beats) begin
-            if (!s_axis_tlast) discarding <= 1'b1;
+          if (head.last || beats == row_beats) begin
+            if (!head.last) discard = 1'b1;
             beats = 0;
             rows++;
-            if (rows == height) ended = 1;
+            if (rows == height) begin
+              frame = 1'b0;
+              ended++;
+            end
           end
         end
-        if (ended) begin
-          in_frame     <= 1'b0;
-          frames_ended <= frames_ended + 1 + int'(opens && s_axis_tuser && in_frame);
-        end
-        in_rows      <= rows;
-        in_beats     <= beats;
-        in_row_beats <= row_beats;
-        in_height    <= height;
       end
+      in_frame       <= frame;
+      dropping       <= drop;
+      discarding     <= discard;
+      in_rows        <= rows;
+      in_beats       <= beats;
+      in_row_beats   <= row_beats;
+      in_height      <= height;
+      frames_taken   <= taken;
+      frames_dropped <= dropped;
+      frames_ended   <= ended;
+      buffered_beats <= buffered.size();
+      snapshots_left <= snapshots.size();
 
       // output beat
       if (out_beat) begin
@@ -314,34 +341,28 @@ module stn_ltm_top_chk #(
         col = out_col;
         row_beats = out_row_beats;
         height = out_height;
-        uncertain = out_uncertain;
-        if ((!out_open || (out_uncertain && m_axis_tuser)) && expected.size() > 0) begin
+        if (!out_open && expected.size() > 0) begin
           row_beats = expected[0].row_beats;
           height = expected[0].rows;
-          uncertain = expected[0].uncertain;
           void'(expected.pop_front());
           rows = 0;
           col = 0;
         end
         col++;
-        if (uncertain ? m_axis_tlast : col == row_beats) begin
+        if (col == row_beats) begin
           col = 0;
           rows++;
         end
-        if (!uncertain && rows == height) frames_sent <= frames_sent + 1;
-        out_open      <= uncertain || rows < height;
+        if (rows == height) frames_sent <= frames_sent + 1;
+        out_open      <= rows < height;
         out_rows      <= rows;
         out_col       <= col;
         out_row_beats <= row_beats;
         out_height    <= height;
-        out_uncertain <= uncertain;
       end
 
       head_valid <= expected.size() > 0;
-      if (expected.size() > 0) begin
-        head_row_beats <= expected[0].row_beats;
-        head_uncertain <= expected[0].uncertain;
-      end
+      if (expected.size() > 0) head_row_beats <= expected[0].row_beats;
     end
   end
 
@@ -350,8 +371,19 @@ module stn_ltm_top_chk #(
     frames_dropped = 0;
   end
 
-  wire out_starts = !out_open || (out_uncertain && m_axis_tuser);
-  wire out_known = out_starts ? head_valid && !head_uncertain : !out_uncertain;
+  // A snapshot the checker could not place, or a frame start the block never requested, puts
+  // the two out of step, so both are caught here rather than as a wrong row length later
+  a_snapshot_placed : assert property (@(posedge clk) disable iff (!live)
+      copy_now |-> snapshots_left == 0)
+  else $error("frame-start request with %0d earlier snapshots still unplaced", snapshots_left);
+
+  a_start_requested : assert property (@(posedge clk) disable iff (!live)
+      buffered_beats <= BUFFER_BEATS)
+  else $error("%0d accepted beats wait behind a frame start that was never requested",
+              buffered_beats);
+
+  wire out_starts = !out_open;
+  wire out_known = !out_starts || head_valid;
   wire [31:0] out_width_beats = out_starts ? head_row_beats : out_row_beats;
   wire [31:0] out_col_now = out_starts ? 0 : out_col;
 
@@ -361,13 +393,13 @@ module stn_ltm_top_chk #(
 
   // The last output row needs the last input row, or the padding of a frame cut by a start
   a_out_after_input : assert property (@(posedge clk) disable iff (!live)
-      out_beat && out_known && out_rows + 1 == out_height && out_col + 1 == out_row_beats && !out_starts
+      out_beat && out_open && out_rows + 1 == out_height && out_col + 1 == out_row_beats
       |-> frames_sent < frames_ended)
   else $error("output frame %0d ends before its input frame (%0d input frames ended)", frames_sent,
               frames_ended);
 
   a_out_sof : assert property (@(posedge clk) disable iff (!live)
-      out_beat && !out_uncertain |-> m_axis_tuser == !out_open)
+      out_beat |-> m_axis_tuser == !out_open)
   else $error("m_axis_tuser %b, expected %b (row %0d, beat %0d of the frame)", m_axis_tuser,
               !out_open, out_rows, out_col);
 
@@ -384,11 +416,11 @@ module stn_ltm_top_chk #(
   c_irq_frame_done : cover property (@(posedge clk) live && irq_frame_done);
   c_irq_error : cover property (@(posedge clk) live && irq_error);
   c_source_in_reset : cover property (@(posedge clk) clocked && !live && s_axis_tvalid);
-  c_frame_dropped : cover property (@(posedge clk) in_beat && dropping);
-  c_line_discarded : cover property (@(posedge clk) in_beat && discarding && !s_axis_tuser);
+  c_frame_dropped : cover property (@(posedge clk) live && walked_drop);
+  c_line_discarded : cover property (@(posedge clk) live && walked_discard);
   c_output_frame_done : cover property (@(posedge clk)
-      out_beat && !out_uncertain && out_known && out_open && out_rows + 1 == out_height &&
-      out_col + 1 == out_row_beats);
-  c_frame_after_drop : cover property (@(posedge clk) in_beat && dropping && s_axis_tuser);
+      out_beat && out_open && out_rows + 1 == out_height && out_col + 1 == out_row_beats);
+  c_frame_after_drop : cover property (@(posedge clk) live && walked_drop_end);
+  c_beats_behind_start : cover property (@(posedge clk) live && copy_now && buffered_beats > 1);
 
 endmodule
