@@ -78,7 +78,7 @@ def place_timed(events, choice, uncertain=uncertain_write):
     for event in events:
         if event[0] == "B":
             seen_beats += 1
-        if event[0] == "P":
+        if event[0] == "held":
             _, count, offset, addr, data = event
             target = seen_beats + count
             if target >= len(beats):
@@ -109,7 +109,7 @@ def place_timed(events, choice, uncertain=uncertain_write):
     if ambiguous > 1:
         raise m.ModelError("more than one timed write of uncertain effect")
     for index, event in enumerate(events):
-        if event[0] in ("T", "P"):
+        if event[0] in ("T", "held"):
             continue
         placed.extend(before.get(index, []))
         placed.append(event)
@@ -226,7 +226,7 @@ def stim_lines(events, reads, masks, digits):
             _, name, count, offset, access, addr, data, mask = event
             line = "T %s %d %d %s %03x %08x" % (TIMED_EVENTS[name], count, offset, access, addr, data)
             body.append(line + (" %08x" % mask if access == "R" else ""))
-        elif kind == "P":
+        elif kind == "held":
             body.append("P %d %d %03x %08x" % event[1:])
         elif kind == "S":
             body.append("S %d %d" % event[1:])

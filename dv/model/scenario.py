@@ -162,7 +162,7 @@ class Scenario:
             raise ValueError("a held write completes 2 clocks after the presentation at the earliest")
         if count < 0:
             raise ValueError("negative occurrence")
-        self.events.append(("P", count, offset, addr, data & 0xFFFFFFFF))
+        self.events.append(("held", count, offset, addr, data & 0xFFFFFFFF))
 
     def sink_stalls(self, percent, run=1):
         """Output stalls from this point of the stimulus, as the sink_stall_pct and

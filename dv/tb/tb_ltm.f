@@ -3,6 +3,8 @@
 dv/tb/tb_ltm_top.sv
 dv/checkers/stn_ltm_top_chk.sv
 dv/checkers/stn_ltm_bind.sv
+dv/checkers/stn_ingress_chk.sv
+dv/checkers/stn_ingress_bind.sv
 dv/checkers/stn_ltm_flow_chk.sv
 dv/checkers/stn_ltm_flow_bind.sv
 dv/checkers/stn_ltm_pyramid_chk.sv
