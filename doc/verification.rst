@@ -63,13 +63,22 @@ Structure
 - FRAME_STATUS, the statistics, FRAME_COUNT and IRQ_STATUS.FRAME_DONE are
   latched when the frame completes. ERR_STATUS collects every error bit.
 
+The spatial filter of the model returns the filtered pixel S in 12.4, and
+the blend takes S as it is. A pixel with zero alpha, and every pixel of a
+frame that does not blend, leaves as (S + 8) >> 4.
+
 The self-test (``python3 dv/model/selftest.py``) works through the reciprocal
-table, RATIO, SIGMA and its clamp, the interpolated tables, flat windows,
-rounding of the weighted mean and of the blend, raster tie order, exclusion
-and bias, flag footprints, poisoned block rows, packing, every ingress error
-and the register behaviour. It also parses the shared include file and
-compares the context layout and register map with the model's own, and it
-checks the mirrored taps of the floating-point model's footprint.
+table, RATIO, SIGMA and its clamp, SIGMA16, the interpolated tables, flat
+windows, truncation of S and rounding of the blend, raster tie order,
+exclusion and bias, flag footprints, poisoned block rows, packing, every
+ingress error and the register behaviour. The blend checks are worked by hand
+for a few pixels and bounded on random ones: the motion index against
+1024·\|ref − S\|/sigma in floating point, and the output between the rounded S
+and ref. On 20,000 random sums the rounded S equals the weighted mean rounded
+to 12 bits, computed separately, and a gated blend returns the rounded S. The
+self-test also parses the shared include file and compares the context
+layout and register map with the model's own, and it checks the mirrored taps
+of the floating-point model's footprint.
 
 Floating-point model
 ~~~~~~~~~~~~~~~~~~~~
@@ -168,7 +177,8 @@ Unit vectors
 ``unit_vectors.py snr --seed S --count N --ppc P --out F`` writes random
 contexts and windows. Window pixel (row a, column b) sits at bit
 12(a(P + 8) + b), row 0 being y − 4 and column 0 being x0 − 4, and the
-expected P pixels follow the stn_snr output layout. Contexts come in four
+expected P filtered pixels follow the stn_snr output layout, 16 bits each in
+12.4. Contexts come in four
 styles: smooth profiles, fully random tables, tiny sigmas that hit the clamp,
 and tables without a center weight whose range weight falls to zero, which
 give windows with a zero weight sum. About one context in ten has SPATIAL_EN
@@ -184,17 +194,20 @@ frames and SAD lines only for counted blocks.
 Model results
 ~~~~~~~~~~~~~
 
-Run on the model's own output with ``targets.py --model``:
+Run on the model's own output with ``targets.py --model`` on the case folder
+of each scenario:
 
-================= ===================================================== ======
-Target            Figure                                                Limit
-================= ===================================================== ======
-variance          229.0 DN² expected, 231.9 DN² measured (1.3 % off)    10 %
-accuracy          MAE 0.270 DN, max 1.294 DN                            0.5, 2
-motion            900 of 900 interior blocks on the true vector         95 %
-================= ===================================================== ======
+=================================== ================================================== ======
+Scenario                            Figure                                             Limit
+=================================== ================================================== ======
+variance_target                     229.0 DN² expected, 231.9 DN² measured (1.3 % off) 10 %
+accuracy_target                     MAE 0.251 DN, max 0.680 DN                         0.5, 2
+accuracy_target_motion_tail         MAE 0.243 DN, max 0.879 DN                         0.5, 2
+accuracy_target_motion_tail_scenes  MAE 0.245 DN, max 1.197 DN over 48 scenes          0.5, 2
+motion_target                       900 of 900 interior blocks on the true vector      95 %
+=================================== ================================================== ======
 
-The self-test reports 204 passed, 0 failed.
+The self-test reports 254 passed, 0 failed.
 
 Top-level testbench
 -------------------
@@ -587,6 +600,8 @@ line delay of 10 rows at full rate                     throughput_target, every 
 noise variance of a static scene                       variance_target
 accuracy against the floating-point model              accuracy_target
 the same with a motion table that ends at 25, 8 scenes accuracy_target_motion_tail
+the same over 48 scenes with per-pixel texture and     accuracy_target_motion_tail_scenes
+NOISE knots raised at random
 motion search finds the true vector                    motion_target
 PIXELS_PER_CLOCK 2                                     build_ppc2
 MAX_WIDTH 256 and 8192                                 build_width256, build_width8192
