@@ -28,6 +28,7 @@ module stn_snr #(
     // WIDTHS
     localparam RANGE_W = 12;
     localparam RANGE_TOP_SHIFT = 4;
+    localparam FILTERED_BEAT_W = PPC * FILTERED_W;
 
     // STAGES (clocks after the input)
     localparam S_IN = 1;
@@ -54,7 +55,7 @@ module stn_snr #(
     input wire [WIN_W-1:0] band_win_data;
     input wire [SIDE_W-1:0] band_win_side;
     output wire snr_valid;
-    output wire [BEAT_W-1:0] snr_data;
+    output wire [FILTERED_BEAT_W-1:0] snr_data;  // 12.4 pixels
     output wire [SIDE_W-1:0] snr_side;
 
     // VALID
@@ -96,15 +97,15 @@ module stn_snr #(
         win_s1 <= band_win_data;
     end
 
-    wire [WIN_W-1:0] win_s12;
+    wire [WIN_W-1:0] win_s11;
 
     stn_snr_delay #(
         .WIDTH(WIN_W),
-        .DEPTH(S_WEIGHT - S_IN)
+        .DEPTH(S_WEIGHT - S_IN - 1)
     ) u_win_delay (
         .clk     (clk),
         .data_in (win_s1),
-        .data_out(win_s12)
+        .data_out(win_s11)
     );
 
     // CONTEXT FIELDS
@@ -135,7 +136,7 @@ module stn_snr #(
     wire [RANGE_W-1:0] range_top_s11 = {range_last_s11, {RANGE_TOP_SHIFT{1'b0}}};
 
     // PIXEL LANES
-    wire [ BEAT_W-1:0] pixels_core;
+    wire [FILTERED_BEAT_W-1:0] pixels_core;
 
     genvar px;
     genvar tap;
@@ -156,13 +157,24 @@ module stn_snr #(
 
             // tap k = 5a + b at window row a, column px + 2b
             wire [TAPS*PIX_W-1:0] taps_s1;
-            wire [TAPS*PIX_W-1:0] taps_s12;
+            wire [TAPS*PIX_W-1:0] taps_s11;
 
             for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
                 localparam SPOT = (tap / TAP_SIDE) * WIN_COLS + px + TAP_PITCH * (tap % TAP_SIDE);
 
                 assign taps_s1[tap*PIX_W+:PIX_W]  = win_s1[SPOT*PIX_W+:PIX_W];
-                assign taps_s12[tap*PIX_W+:PIX_W] = win_s12[SPOT*PIX_W+:PIX_W];
+                assign taps_s11[tap*PIX_W+:PIX_W] = win_s11[SPOT*PIX_W+:PIX_W];
+            end
+
+            // Each lane takes its own copy of its taps for the w * t products, so
+            // that a window pixel does not drive the multipliers of two lanes.
+            (* keep *)
+            reg [TAPS*PIX_W-1:0] taps_s12;
+            reg [PIX_W-1:0] center_s12;
+
+            always @(posedge clk) begin
+                taps_s12   <= taps_s11;
+                center_s12 <= win_s11[CENTER*PIX_W+:PIX_W];
             end
 
             stn_snr_pixel u_lane (
@@ -171,12 +183,12 @@ module stn_snr #(
                 .center_s1    (win_s1[CENTER*PIX_W+:PIX_W]),
                 .taps_s1      (taps_s1),
                 .taps_s12     (taps_s12),
-                .center_s12   (win_s12[CENTER*PIX_W+:PIX_W]),
+                .center_s12   (center_s12),
                 .range_s9     (range_s9),
                 .range_top_s11(range_top_s11),
                 .spatial_s11  (spatial_s11),
                 .enable_s24   (enable_s24),
-                .pixel_s25    (pixels_core[px*PIX_W+:PIX_W])
+                .pixel_s25    (pixels_core[px*FILTERED_W+:FILTERED_W])
             );
         end
     endgenerate
@@ -185,7 +197,7 @@ module stn_snr #(
     generate
         if (PAD > 0) begin : g_pad
             stn_snr_delay #(
-                .WIDTH(BEAT_W),
+                .WIDTH(FILTERED_BEAT_W),
                 .DEPTH(PAD)
             ) u_pad_delay (
                 .clk     (clk),
