@@ -73,9 +73,11 @@ def test_tables():
     check("range just below", m.range_weight(4095, rng_lut), (256 * 0 + 7 * 255 + 8) >> 4)
     motion = [128] * 16
     check("alpha flat", m.alpha_of(0, motion), 2048)
-    check("alpha ramps to zero", m.alpha_of(15 * 256 + 128, [100] * 16), 800)
-    check("alpha keeps four fraction bits", m.alpha_of(15 * 256 + 200, [25] * 16), 88)
-    check("alpha fallback", m.alpha_of(4096, motion), 0)
+    check("alpha ramps to zero", m.alpha_of(15 * 4096 + 2048, [100] * 16), 800)
+    check("alpha keeps four fraction bits", m.alpha_of(15 * 4096 + 3200, [25] * 16), 88)
+    check("alpha uses the index fraction", m.alpha_of(15 * 4096 + 3201, [25] * 16), 87)
+    check("alpha before fallback", m.alpha_of(65535, motion), 1)
+    check("alpha fallback", m.alpha_of([65536, 1 << 26], motion), [0, 0])
 
 
 # SPATIAL FILTER AND BLEND
@@ -150,20 +152,23 @@ def test_sigma16():
 
 
 def test_motion_index():
-    # 1 DN apart at sigma 1 DN is 1024, less the half step of the centered S
-    check("index at sigma 1", m.motion_index(16 * 1000, 1001, [16] * 17), 1024 - 32)
-    check("index above", m.motion_index(16 * 1000 + 15, 1000, [16] * 17), 15 * 64 + 32)
-    check("sigma clamps to 1 DN", m.motion_index(16 * 1000, 1001, [0] * 17), 1024 - 32)
+    # 1 DN apart at sigma 1 DN is 16 * 1024, less the half step of the centered S
+    check("index at sigma 1", m.motion_index(16 * 1000, 1001, [16] * 17), 16 * (1024 - 32))
+    check("index above", m.motion_index(16 * 1000 + 15, 1000, [16] * 17), 16 * (15 * 64 + 32))
+    check("sigma clamps to 1 DN", m.motion_index(16 * 1000, 1001, [0] * 17), 16 * (1024 - 32))
+    # sigma 3 DN: r = RCP(0xC000) = 87381, e = 9
+    check("index at sigma 3", m.motion_index(16 * 1000, 1003, [48] * 17),
+          (95 * 87381 + 256) >> 9)
     rng = np.random.default_rng(25)
     for trial in range(10):
         noise = rng.integers(16, 4096, 17)
         s = rng.integers(0, 65521, 5000)
         ref = rng.integers(0, 4096, s.size)
         sig = np.maximum(m.sigma16(s, noise), 256) / 256.0
-        want = 1024 * np.abs(ref - (s + 0.5) / 16.0) / sig
+        want = 16 * 1024 * np.abs(ref - (s + 0.5) / 16.0) / sig
         got = m.motion_index(s, ref, noise)
         check("index close to the ratio %d" % trial,
-              bool((np.abs(got - want) <= 0.5 + 2e-5 * want).all()), True)
+              bool((np.abs(got - want) <= 0.5 + 3e-5 * want).all()), True)
 
 
 def test_blend():
@@ -180,7 +185,7 @@ def test_blend():
     out, fallback = m.blend([0, 0], [4095, 3], cfg, no_gate)
     check("fallback keeps S", out[0], 0)
     check("fallback flagged", fallback, [True, False])
-    # Sc = 1, d = 95, v = 3040, alpha = 3200
+    # Sc = 1, d = 95, v = 48640, alpha = 3200
     check("small difference blends", out[1], (4096 + 3200 * 95 + (1 << 16)) >> 17)
     check("small difference value", out[1], 2)
 

@@ -17,6 +17,7 @@ MOTION_N = 16
 SIGMA_MIN = 16
 SIGMA16_MIN = 256
 S_MAX = 65520                        # largest 12.4 filtered pixel
+MOTION_INDEX_END = 65536             # fallback index of the blend, 16 table steps
 AXI_BYTES = 16
 
 REG_ID = 0x000
@@ -154,9 +155,14 @@ def motion_table(motion_lut):
 
 
 def alpha_of(t, motion_lut):
+    """Reference weight in 1/4096 at a motion index with four fraction bits"""
     t = as_int(t)
-    inside = lut_interp(motion_table(motion_lut), np.minimum(t, 4095), 4)
-    return np.where(t >= 4096, 0, inside)
+    table = motion_table(motion_lut)
+    inside = np.minimum(t, MOTION_INDEX_END - 1)
+    k = inside >> 12
+    f = inside & 4095
+    value = (4096 * table[k] + (table[k + 1] - table[k]) * f + 128) >> 8
+    return np.where(t >= MOTION_INDEX_END, 0, value)
 
 
 def weighted_mean(st, sw, center):
@@ -206,7 +212,8 @@ def spatial_filter(image, cfg):
 
 
 def motion_index(s, ref, noise):
-    """v of the blend for a 12.4 filtered pixel, distances in 1/32 DN and an 8.8 sigma"""
+    """Blend index v with four fraction bits, from a 12.4 filtered pixel, distances
+    in 1/32 DN and an 8.8 sigma"""
     centered = 2 * as_int(s) + 1
     d = np.abs(32 * as_int(ref) - centered)
     sig = np.maximum(sigma16(s, noise), SIGMA16_MIN)
@@ -221,12 +228,8 @@ def blend(s, ref, cfg, gate):
     s = as_int(s)
     ref = as_int(ref)
     t = motion_index(s, ref, cfg["noise"]) >> cfg["motion_shift"]
-    fallback = t >= 65536
-    table = motion_table(cfg["motion"])
-    tc = np.minimum(t, 65535)
-    k = tc >> 12
-    f = tc & 4095
-    alpha = np.where(fallback, 0, (4096 * table[k] + (table[k + 1] - table[k]) * f + 128) >> 8)
+    fallback = t >= MOTION_INDEX_END
+    alpha = alpha_of(t, cfg["motion"])
     alpha = np.where(gate, 0, alpha)
     centered = 2 * s + 1
     out = (4096 * centered + alpha * (32 * ref - centered) + (1 << 16)) >> 17
