@@ -73,8 +73,8 @@ windows, truncation of S and rounding of the blend, raster tie order,
 exclusion and bias, flag footprints, poisoned block rows, packing, every
 ingress error and the register behaviour. The blend checks are worked by hand
 for a few pixels and bounded on random ones: the motion index against
-1024·\|ref − S\|/sigma in floating point, and the output between the rounded S
-and ref. On 20,000 random sums the rounded S equals the weighted mean rounded
+16·1024·\|ref − S\|/sigma in floating point, and the output between the
+rounded S and ref. On 20,000 random sums the rounded S equals the weighted mean rounded
 to 12 bits, computed separately, and a gated blend returns the rounded S. The
 self-test also parses the shared include file and compares the context
 layout and register map with the model's own, and it checks the mirrored taps
@@ -195,19 +195,20 @@ Model results
 ~~~~~~~~~~~~~
 
 Run on the model's own output with ``targets.py --model`` on the case folder
-of each scenario:
+of each scenario. The RTL matches the model bit for bit in these scenarios, so
+``make test`` (same scenario names) reports the same figures for it.
 
 =================================== ================================================== ======
 Scenario                            Figure                                             Limit
 =================================== ================================================== ======
 variance_target                     229.0 DN² expected, 231.9 DN² measured (1.3 % off) 10 %
-accuracy_target                     MAE 0.251 DN, max 0.680 DN                         0.5, 2
+accuracy_target                     MAE 0.251 DN, max 0.615 DN                         0.5, 2
 accuracy_target_motion_tail         MAE 0.243 DN, max 0.879 DN                         0.5, 2
 accuracy_target_motion_tail_scenes  MAE 0.245 DN, max 1.197 DN over 48 scenes          0.5, 2
 motion_target                       900 of 900 interior blocks on the true vector      95 %
 =================================== ================================================== ======
 
-The self-test reports 254 passed, 0 failed.
+The self-test reports 257 passed, 0 failed.
 
 Top-level testbench
 -------------------
