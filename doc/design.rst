@@ -217,7 +217,7 @@ fraction bits in its value::
     k = L >> 12;  f = L & 4095
     SIGMA16(L) = (4096*NOISE[k] + (NOISE[k+1] - NOISE[k])*f + 128) >> 8    (signed product)
 
-v is 16 times 1024·|ref − Sc/32| / (sigma/256), the RATIO index of the
+v is 16 times 1024·abs(ref − Sc/32) / (sigma/256), the RATIO index of the
 12-bit filter with four more fraction bits, so fallback still means a
 difference of 4·2^MOTION_SHIFT sigma or more. With alpha zero, out is
 (S + 8) >> 4. The output always lies between the rounded filtered pixel and
@@ -234,8 +234,9 @@ near 4·2^MOTION_SHIFT sigma, and an index error of δ table steps moves the
 output by δ·M[15]/256 of that difference. With a 12-bit S, an 8.4
 sigma and an integer index, rounding alone could put the output over 2 DN
 off the floating-point model for M[15] = 25. Even with these bits, the blend
-amplifies an error ε of S near the table's end by about M[15]/16, so tables
-with a large last knot at a large MOTION_SHIFT do not keep the 2 DN bound.
+amplifies an error ε of S near the table's end by about M[15]/16, whatever
+the shift, so the spatial filter's own fixed-point error keeps tables with a
+large last knot from the 2 DN bound.
 
 Motion search
 -------------
