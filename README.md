@@ -238,8 +238,9 @@ the models (`dv/requirements.txt`).
 |---|---|---|---|
 | Ingress ready after the first-frame prefetch, 3840x64 frames, 64-clock blanking, read latency 50 to 300, writes stalled 30% | never drops | 0 cycles low, also with background register reads | `make test` (throughput_target, throughput_target_reg_reads) |
 | Steady-state variance, flat scene, spatial filter off, a = 0.25 | within 10% of a/(2−a)·σ² | 1.3% off | `make test` (variance_target) |
-| Error against the floating-point model, 128x64 texture (σ 360 DN around 2048) moving 2 pixels along x, y or both each frame, 6 frames, noise σ² = 4 + L/4 DN², default tables (motion table from 192 down to zero at knot 6), MOTION_SHIFT 2 | MAE ≤ 0.5 DN, max ≤ 2 DN | MAE 0.270 DN, max 1.294 DN over 49,152 pixels | `make test` (accuracy_target) |
-| The same, eight 128x32 scenes of six sinusoids (400 DN in all) around 2048 and ±150 DN of texture, moving 2 pixels right and down a frame, 6 frames each, noise σ = 30 DN, NOISE 4 + 3k DN, motion table 250 − 15k (25 at knot 15), MOTION_SHIFT 1 | MAE ≤ 0.5 DN, max ≤ 2 DN | MAE 0.255 DN, max 1.770 DN over 196,608 pixels (scenes from 1.140 to 1.770) | `make test` (accuracy_target_motion_tail) |
+| Error against the floating-point model, 128x64 texture (σ 360 DN around 2048) moving 2 pixels along x, y or both each frame, 6 frames, noise σ² = 4 + L/4 DN², default tables (motion table from 192 down to zero at knot 6), MOTION_SHIFT 2 | MAE ≤ 0.5 DN, max ≤ 2 DN | MAE 0.251 DN, max 0.615 DN over 49,152 pixels | `make test` (accuracy_target) |
+| The same, eight 128x32 scenes of six sinusoids (400 DN in all) around 2048 and ±150 DN of texture, moving 2 pixels right and down a frame, 6 frames each, noise σ = 30 DN, NOISE 4 + 3k DN, motion table 250 − 15k (25 at knot 15), MOTION_SHIFT 1 | MAE ≤ 0.5 DN, max ≤ 2 DN | MAE 0.243 DN, max 0.879 DN over 196,608 pixels | `make test` (accuracy_target_motion_tail) |
+| The same motion table and MOTION_SHIFT, 48 128x32 scenes of six sinusoids of up to 400 DN each around 2048 and ±150 DN of per-pixel texture, moving 2 pixels right and down a frame, 6 frames each, noise σ = 30 DN, NOISE 4 + 3k DN each raised by up to 2 DN, SPATIAL_W 255 − 40(dy² + dx²) ± 20, RANGE 255 − 16k ± 8 | MAE ≤ 0.5 DN, max ≤ 2 DN | MAE 0.245 DN, max 1.197 DN over 1,179,648 pixels | `make test` (accuracy_target_motion_tail_scenes) |
 | Interior blocks on the true vector, σ = 2% of full scale | ≥ 95% | 100% (900 of 900) | `make test` (motion_target) |
 
 Layout of the whole block at the default build, 333 MHz (3,000 ps), slack after extraction of
@@ -475,6 +476,14 @@ so it is not part of the release.
   input back about 0.3% of the time at W = 4096. With the target's 64 clocks of blanking there is no loss.
 - Rows of 256 pixels or fewer, with 300-cycle memory latency, fetch and write back below 4 pixels
   per clock, because bursts stop at row ends. No target covers that case.
+- The accuracy target (max ≤ 2 DN against the floating-point model) is missed for motion tables
+  whose last knot M[15] is large. Near the table's end the blend multiplies the spatial filter's
+  own fixed-point error by about M[15]/16 (design specification, Temporal blend). Over the 48
+  scenes of accuracy_target_motion_tail_scenes with the table running from 250 at knot 0 down to
+  M[15], the maximum was 2.267 DN for M[15] = 100 at MOTION_SHIFT 0 (1.659 DN at 1), 2.529 and
+  2.849 DN for M[15] = 180 at MOTION_SHIFT 0 and 1, and 3.663 and 4.052 DN for M[15] = 255, with
+  MAE 0.245 to 0.285 DN in every case. M[15] = 25 stays below 1 DN. These runs are probes of the
+  model, two of them repeated on the RTL with the same figures, and are not in the test list.
 - The vectors of a block row that contains a flagged input row are searched on its zero-padded data.
   Rows inside the flag footprint are spatial-only; other rows of that block row blend with those
   vectors, limited by the motion table's fallback.
