@@ -266,3 +266,32 @@ Checks that held: the 28-quad-row lookahead, the identity G'0 = G0 + c for a
 whole number c of LSBs with G and G' expanded alike, the reach of the
 contrast and halo targets inside their 64-pixel margins, and the ring and
 memory sizes.
+
+Review of the blend precision
+-----------------------------
+
+The 12.4 filtered pixel and the blend in 1/32 DN were reviewed from the
+requirements and the design specification before the RTL changed, with the
+shared arithmetic cells as the contract. The reviewer recomputed every width,
+checked the rounding identity of the spatial-only output on 300,000 sums and
+measured the blend step alone against a floating-point blend for four motion
+tables. The specification carries each fix.
+
+==== ========================================================= ======== ========================================================== ==========================================
+#    Failing case                                              Severity Fix or reason for none                                     Covered by
+==== ========================================================= ======== ========================================================== ==========================================
+P1   The blend's ratio at pre-shift 5 drops 11 low bits of     high     Pre-shift 1 with msb(sigma) − 4, which gives the index     unit/snr, accuracy_target_motion_tail,
+     d·rcp[8:0] while the upper half sits at bit 9, so carries          with four fraction bits. The cell's limit, pre-shift at    ``make lint``
+     are lost (sigma 968, S 25933, ref 2774 gives 312284               most 3, is stated.
+     instead of 312285), and the cell does not elaborate.
+P2   The motion index is still truncated to whole units of t.  high     t keeps four fraction bits, fallback at 65536, and alpha   accuracy_target_motion_tail_scenes
+     Flat 255 table, MOTION_SHIFT 1, s = 3912.061, ref = 3510           is interpolated with a 12-bit f.
+     gives 3824 against 3826.245.
+P3   The error budget leaves out that the blend multiplies an  medium   None in the arithmetic: the bound is stated in the         accuracy_target_motion_tail_scenes;
+     error of S by about M[15]/16 near the table's end, so a            specification, and tables with a large last knot are       probes of the model listed in the
+     spatial error of 0.05 DN costs 0.8 DN with M[15] = 255.            listed as missing the 2 DN bound.                          README's known issues
+P4   The spatial filter and blend unit notes still give a      low      Both unit notes updated with the RTL.                      ``make lint``, unit/snr
+     12-bit filtered pixel, rounding and a clamp at 16.
+P5   "1024·|ref − S|/sigma in DN" is not what the formula      low      Restated with Sc/32 and sigma/256.                         selftest of the model
+     computes.
+==== ========================================================= ======== ========================================================== ==========================================
