@@ -282,7 +282,7 @@ tables. The specification carries each fix.
 ==== ========================================================= ======== ========================================================== ==========================================
 P1   The blend's ratio at pre-shift 5 drops 11 low bits of     high     Pre-shift 1 with msb(sigma) − 4, which gives the index     unit/snr, accuracy_target_motion_tail,
      d·rcp[8:0] while the upper half sits at bit 9, so carries          with four fraction bits. The cell's limit, pre-shift at    ``make lint``
-     are lost (sigma 968, S 25933, ref 2774 gives 312284               most 3, is stated.
+     are lost (sigma 968, S 25933, ref 2774 gives 312284                most 3, is stated.
      instead of 312285), and the cell does not elaborate.
 P2   The motion index is still truncated to whole units of t.  high     t keeps four fraction bits, fallback at 65536, and alpha   accuracy_target_motion_tail_scenes
      Flat 255 table, MOTION_SHIFT 1, s = 3912.061, ref = 3510           is interpolated with a 12-bit f.
