@@ -23,6 +23,7 @@ from select import select as wait_readable
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build")
 CASES = os.path.join(BUILD, "cases")
+INPUTS = None
 SIMS = os.path.join(BUILD, "sim")
 
 PARAMETERS = ["PIXELS_PER_CLOCK", "MAX_WIDTH", "MAX_HEIGHT", "SEARCH_RANGE", "MAX_READS", "ADDR_WIDTH"]
@@ -246,9 +247,13 @@ def prepare(test):
     if test.status:
         return test
     shutil.rmtree(test.case_dir, ignore_errors=True)
-    os.makedirs(test.case_dir)
+    built = os.path.join(INPUTS, os.path.basename(test.case_dir)) if INPUTS else ""
     env = dict(os.environ, CASE_DIR=test.case_dir)
-    if test.kind == "case" and test.block == "dm":
+    if os.path.isdir(built):
+        # Copied, not linked, because the simulation writes its results into the case folder
+        shutil.copytree(built, test.case_dir)
+        commands = []
+    elif test.kind == "case" and test.block == "dm":
         commands = [[sys.executable, dm_generator(), test.scenario, "--out", test.case_dir]]
     elif test.kind == "case" and test.block == "hdr":
         commands = [[sys.executable, HDR_GENERATOR, test.scenario, "--out", test.case_dir,
@@ -259,6 +264,7 @@ def prepare(test):
         commands = [[sys.executable, "dv/model/gen_case.py", test.scenario, "--out", test.case_dir]]
     else:
         commands = [["bash", "-c", command] for command in test.pre]
+    os.makedirs(test.case_dir, exist_ok=True)
     for command in commands:
         result = subprocess.run(command, cwd=ROOT, env=env, stdout=subprocess.PIPE,
                                 stderr=subprocess.STDOUT, text=True)
@@ -617,6 +623,8 @@ def main():
     parser.add_argument("--seed", type=int, default=SEED,
                         help="simulator seed, and the draws of the HDR case builder")
     parser.add_argument("--cases", default=CASES, help="folder of the case folders")
+    parser.add_argument("--prepare-only", action="store_true", help="build the case folders and stop")
+    parser.add_argument("--inputs", help="case folders built by --prepare-only, copied instead of built again")
     args = parser.parse_args()
     globals()["CASES"] = os.path.abspath(args.cases)
     globals()["RTL_LIST"] = args.rtl
@@ -628,6 +636,12 @@ def main():
     globals()["LTM_RTL_LIST"] = args.ltm_rtl
     globals()["LTM_TB_LIST"] = args.ltm_tb
     globals()["SEED"] = args.seed
+    if args.inputs:
+        globals()["INPUTS"] = os.path.abspath(args.inputs)
+        with open(os.path.join(INPUTS, "inputs.json")) as handle:
+            built_seed = json.load(handle)["seed"]
+        if built_seed != SEED:
+            raise SystemExit("%s holds cases built at seed %d, not %d" % (args.inputs, built_seed, SEED))
 
     sim = args.sim or default_simulator()
     recipe = load_recipe(sim)
@@ -645,6 +659,8 @@ def main():
 
     slots = JobSlots()
     schedule(args.jobs, slots, [(0, functools.partial(guarded, prepare, t)) for t in tests])
+    if args.prepare_only:
+        return keep_inputs(tests)
 
     # One compile per build, shared by every test that needs it
     groups = {}
@@ -688,6 +704,19 @@ def main():
     if known_failed:
         print("%d known failures" % known_failed)
     print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+def keep_inputs(tests):
+    """A folder whose preparation failed is removed, so that every run copying these folders
+    prepares that case itself and reports the failure"""
+    failed = [t for t in tests if t.status]
+    for test in failed:
+        shutil.rmtree(test.case_dir, ignore_errors=True)
+        print("%-10s %-36s %s" % ("FAIL", test.name, test.detail), flush=True)
+    with open(os.path.join(CASES, "inputs.json"), "w") as handle:
+        json.dump({"seed": SEED}, handle)
+    print("%d case folders prepared, %d failed" % (len(tests) - len(failed), len(failed)))
     return 1 if failed else 0
 
 
