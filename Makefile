@@ -51,10 +51,13 @@ all: lint test elab
 # The README's test command: everything CI runs. The phases run side by side on one budget of
 # job slots, make's jobserver, from which the test, coverage, proof and mutant runners take a slot
 # for each simulation, compile, proof or mutant. Each phase's output is printed whole as it ends.
+# The case folders of the CI list are prepared once, before test, coverage and mutants start, and
+# each of those copies them (CASE_INPUTS) instead of running the case builders again.
 CI_PHASES := lint test elab coverage formal mutants
 CI_JOBS   ?= $(shell nproc)
 CI_LOGS   := $(BUILD)/ci
-.PHONY: $(addprefix ci-,$(CI_PHASES))
+CI_CASES  := $(CI_LOGS)/cases
+.PHONY: ci-cases $(addprefix ci-,$(CI_PHASES))
 
 ci:
 	@rm -rf $(CI_LOGS)
@@ -75,10 +78,16 @@ ci:
 
 # One phase, its output kept in build/ci and its exit code and seconds in a status file
 $(addprefix ci-,$(CI_PHASES)): ci-%:
-	@start=$$(date +%s); $(MAKE) --no-print-directory $* > $(CI_LOGS)/$*.log 2>&1; \
+	@start=$$(date +%s); $(MAKE) --no-print-directory $* CASE_INPUTS=$(CI_CASES) > $(CI_LOGS)/$*.log 2>&1; \
 	  echo "$$? $$(( $$(date +%s) - start ))" > $(CI_LOGS)/$*.status
 	@echo "==== make $* (exit $$(cut -d' ' -f1 $(CI_LOGS)/$*.status))"
 	@cat $(CI_LOGS)/$*.log
+
+# A case whose preparation fails here is prepared and reported by each phase that runs it
+ci-test ci-coverage ci-mutants: ci-cases
+ci-cases:
+	@start=$$(date +%s); $(PYTHON) dv/run_tests.py --list dv/tests/ci.txt --prepare-only --cases $(CI_CASES) \
+	  > $(CI_LOGS)/cases.log 2>&1; echo "==== case folders in $$(( $$(date +%s) - start )) s: $$(tail -1 $(CI_LOGS)/cases.log)"
 
 lint: lint-verilator lint-slang
 
@@ -134,6 +143,9 @@ lint-slang:
 format:
 	verible-verilog-format --flagfile=rtl/verible.flags --inplace rtl/stn_top.v rtl/stn_dm_top.v rtl/stn_hdr_top.v rtl/stn_ltm_top.v rtl/units/*.v rtl/common/*.v
 
+# Case folders prepared beforehand, which the test, coverage and mutant runners copy
+CASE_FLAGS = $(if $(CASE_INPUTS),--inputs $(CASE_INPUTS))
+
 print-params:
 	@echo $(P_$(B))
 
@@ -142,11 +154,11 @@ test:
 	$(PYTHON) dv/model/dm_selftest.py
 	$(PYTHON) dv/model/hdr_selftest.py
 	$(PYTHON) dv/model/ltm_selftest.py
-	$(PYTHON) dv/run_tests.py --list dv/tests/ci.txt
+	$(PYTHON) dv/run_tests.py --list dv/tests/ci.txt $(CASE_FLAGS)
 
 # Line and branch coverage of the RTL on Verilator over the CI tests
 coverage:
-	$(PYTHON) dv/coverage/run_coverage.py
+	$(PYTHON) dv/coverage/run_coverage.py $(CASE_FLAGS)
 
 # Proofs at small sizes
 formal:
@@ -154,7 +166,7 @@ formal:
 
 # Deliberate one-line faults of the units whose own tests pass
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py
+	$(PYTHON) dv/mutants/run_mutants.py $(CASE_FLAGS)
 
 include tools/flow.mk
 

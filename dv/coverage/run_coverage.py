@@ -112,6 +112,8 @@ def run_tests(tree, args):
     runner.report = report
     sys.argv = ["run_tests.py", "--sim", "verilator_cov", "--list", os.path.abspath(args.list),
                 "--jobs", str(args.jobs), "--cases", os.path.join(WORK, "cases")] + args.patterns
+    if args.inputs:
+        sys.argv += ["--inputs", os.path.abspath(args.inputs)]
     runner.main()
     return results, sorted(glob.glob(os.path.join(dat_dir, "*.dat")))
 
@@ -291,7 +293,10 @@ def main():
     parser.add_argument("--add", action="store_true",
                         help="keep the results of the last run and add this one's (same tree or commit)")
     parser.add_argument("--report-only", action="store_true", help="merge the .dat files of the last run")
+    parser.add_argument("--inputs", help="case folders of the working tree built by run_tests.py --prepare-only")
     args = parser.parse_args()
+    if args.inputs and args.commit:
+        raise SystemExit("--inputs holds the cases of the working tree, not of --commit")
 
     results_path = os.path.join(WORK, "results.json")
     saved = {"results": {}, "label": None}

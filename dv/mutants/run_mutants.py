@@ -90,12 +90,14 @@ def classify(detail):
     return "killed"
 
 
-def run_list(copy, patterns, sim, jobs):
+def run_list(copy, patterns, sim, jobs, inputs):
     """Run the CI list (or the tests matching patterns) in a copy; return the log and each test's outcome"""
     command = [sys.executable, os.path.join(copy, "dv", "run_tests.py"), "--jobs", str(jobs),
                "--list", "dv/tests/ci.txt"] + patterns
     if sim:
         command += ["--sim", sim]
+    if inputs:
+        command += ["--inputs", inputs]
     result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     outcomes = {}
     for line in result.stdout.splitlines():
@@ -106,11 +108,11 @@ def run_list(copy, patterns, sim, jobs):
     return result.stdout, outcomes
 
 
-def run(row, sim, jobs):
+def run(row, sim, jobs, inputs):
     copy = make_copy(row["id"])
     if not apply(row, copy):
         return row, "line gone", ""
-    log, outcomes = run_list(copy, [row["test"]], sim, jobs)
+    log, outcomes = run_list(copy, [row["test"]], sim, jobs, inputs)
     with open(os.path.join(copy, "mutant.log"), "w") as handle:
         handle.write(log)
     for outcome in ("no build", "killed", "no result"):
@@ -123,10 +125,10 @@ def run(row, sim, jobs):
     return row, "no result", lines[-1] if lines else ""
 
 
-def sweep(rows, patterns, sim, jobs):
+def sweep(rows, patterns, sim, jobs, inputs):
     """Run every mutant against the whole list and name each test that kills it"""
     base = make_copy("sweep_base")
-    _, reference = run_list(base, patterns, sim, jobs)
+    _, reference = run_list(base, patterns, sim, jobs, inputs)
     if not reference:
         print("no test selected")
         print("0 passed, %d failed" % len(rows))
@@ -141,7 +143,7 @@ def sweep(rows, patterns, sim, jobs):
             print("%-4s line gone" % row["id"], flush=True)
             failed += 1
             continue
-        log, outcomes = run_list(copy, patterns, sim, jobs)
+        log, outcomes = run_list(copy, patterns, sim, jobs, inputs)
         with open(os.path.join(copy, "mutant.log"), "w") as handle:
             handle.write(log)
         killers = sorted(name for name, (kind, _) in outcomes.items()
@@ -161,6 +163,19 @@ def sweep(rows, patterns, sim, jobs):
     return 1 if failed else 0
 
 
+def committed_inputs(folder):
+    """Prepared case folders come from the working tree and the copies from HEAD, so they are
+    used only while dv/ has no change against HEAD"""
+    if not folder:
+        return None
+    changes = subprocess.run(["git", "-C", ROOT, "status", "--porcelain", "--", "dv"],
+                             stdout=subprocess.PIPE, text=True, check=True).stdout
+    if changes.strip():
+        print("dv/ differs from HEAD, so each copy prepares its own case folders", flush=True)
+        return None
+    return os.path.abspath(folder)
+
+
 # MAIN
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
@@ -176,6 +191,8 @@ def main():
                         help="run each mutant against the whole CI list and name every test that kills it")
     parser.add_argument("--tests", action="append", default=[], metavar="PATTERN",
                         help="with --sweep, only the tests matching this pattern (repeatable)")
+    parser.add_argument("--inputs", help="case folders built by run_tests.py --prepare-only, copied into each "
+                             "copy instead of being built there")
     args = parser.parse_args()
 
     with open(args.units) as handle:
@@ -189,8 +206,9 @@ def main():
     os.makedirs(WORK, exist_ok=True)
     slots = JobSlots()
     jobs = args.jobs or max(1, (os.cpu_count() or 2) // (1 if slots.fifo is not None else 2))
+    inputs = committed_inputs(args.inputs)
     if args.sweep:
-        return sweep(rows, args.tests, args.sim, jobs)
+        return sweep(rows, args.tests, args.sim, jobs, inputs)
 
     waivers = read_waivers(os.path.join(HERE, "waivers.tsv"))
     if len(waivers) > 2 or not all(reason.strip() for reason in waivers.values()):
@@ -205,7 +223,7 @@ def main():
         while len(verdicts) < len(rows) and rows[len(verdicts)]["id"] in ended:
             verdicts.append(judge(*ended.pop(rows[len(verdicts)]["id"]), proofs, waivers))
 
-    steps = [(0, functools.partial(run, row, args.sim, 2)) for row in rows]
+    steps = [(0, functools.partial(run, row, args.sim, 2, inputs)) for row in rows]
     schedule(jobs, slots, steps, finished)
     passed = verdicts.count(True)
     print("%d passed, %d failed" % (passed, len(verdicts) - passed))
