@@ -494,7 +494,8 @@ dv/tests/cases/ or ``unit/<unit>`` for every build of a unit testbench
 that case at seed N as the test ``<case>:seedN``. For each test it:
 
 #. generates the case into build/cases/<case>/ with gen_case.py, or runs the
-   ``pre`` commands of the unit's unit.json with ``CASE_DIR`` set,
+   ``pre`` commands of the unit's unit.json with ``CASE_DIR`` set, or copies
+   the case's folder from ``--inputs`` when it is there,
 #. compiles each distinct build once into build/sim/<build>/ (skipped when
    the sources and options are unchanged),
 #. runs the simulation with the case's plusargs and a fixed seed,
@@ -508,20 +509,24 @@ It prints one line per test and ends with ``N passed, N failed``. A test
 listed in dv/tests/known_failing.txt still runs and is reported as a known
 failure, which does not fail the run.
 
-================ ====================================================================
-Option           Meaning
-================ ====================================================================
-``--sim NAME``   simulator; the default comes from ``SIM`` or the default recipe in
-                 tools/
-``--list FILE``  test list
-``--jobs N``     parallel compiles and runs (default: the number of cores)
-``--keep``       keep the case folders of passing tests
-``--seed N``     simulator seed and seed of the HDR case builder's draws (default 1)
-``--rtl FILE``   file list of the design (default rtl/stn_top.f)
-``--tb FILE``    file list of the top-level testbench (default dv/tb/tb.f)
-``--cases DIR``  folder for the case folders (default build/cases)
-``PATTERN``      run only tests whose name contains or matches a pattern
-================ ====================================================================
+==================== ====================================================================
+Option               Meaning
+==================== ====================================================================
+``--sim NAME``       simulator; the default comes from ``SIM`` or the default recipe in
+                     tools/
+``--list FILE``      test list
+``--jobs N``         parallel compiles and runs (default: the number of cores)
+``--keep``           keep the case folders of passing tests
+``--seed N``         simulator seed and seed of the HDR case builder's draws (default 1)
+``--rtl FILE``       file list of the design (default rtl/stn_top.f)
+``--tb FILE``        file list of the top-level testbench (default dv/tb/tb.f)
+``--cases DIR``      folder for the case folders (default build/cases)
+``--prepare-only``   prepare the case folders into ``--cases`` and stop; a folder whose
+                     preparation failed is removed
+``--inputs DIR``     copy each case folder from DIR, made by ``--prepare-only`` at the same
+                     ``--seed``, where it is there
+``PATTERN``          run only tests whose name contains or matches a pattern
+==================== ====================================================================
 
 Verilator builds use ``--binary --assert --timing --x-initial unique`` and run
 with ``+verilator+rand+reset+2``, so every flop starts random. The other

@@ -208,8 +208,11 @@ The test command is `make ci`, which runs:
 - `make mutants`: the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL.
 
 The six phases run side by side on one job slot per core (`CI_JOBS`), which the runners share
-through make's jobserver. Each phase's output is kept in `build/ci/` and printed whole when the
-phase ends, and `make ci` ends with a line per phase and the count of passed and failed phases.
+through make's jobserver. The case folders of `dv/tests/ci.txt` are prepared once, in
+`build/ci/cases/`, and the test, coverage and mutant phases start when they are ready and copy
+them instead of running the case builders again. Each phase's output is kept in `build/ci/` and
+printed whole when the phase ends, and `make ci` ends with a line per phase and the count of
+passed and failed phases.
 
 Outside CI:
 
