@@ -59,6 +59,8 @@ done
 
 # Under make ci the phases share make's jobserver. The first task runs on this script's own
 # slot, and while that one runs, every other task waits for a slot and hands it back at its end.
+# The wait for a slot gives up each second to look whether the own slot is free again, because a
+# blocking read would leave the own slot idle until some other phase handed a slot back.
 fifo=$(sed -n 's/.*--jobserver-auth=fifo:\([^ ]*\).*/\1/p' <<<"${MAKEFLAGS:-}")
 if [ -p "$fifo" ]; then
     exec {slots}<>"$fifo"
@@ -71,8 +73,12 @@ for entry in "${tasks[@]}"; do
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
         wait -n
     done
-    if [ -n "$fifo" ] && jobs -rp | grep -qx "${own:-none}"; then
-        read -r -N 1 -u "$slots" token
+    token=
+    while [ -n "$fifo" ] && jobs -rp | grep -qx "${own:-none}"; do
+        read -r -t 1 -N 1 -u "$slots" token && break
+        token=
+    done
+    if [ -n "$token" ]; then
         (
             run_task $entry
             printf '%s' "$token" >&"$slots"
