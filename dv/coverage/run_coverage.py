@@ -15,6 +15,7 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 WORK = os.path.join(ROOT, "build", "cov")
 OUT = os.path.join(ROOT, "build", "coverage")
 LIMIT = 90.0
+RUNTIME_CACHE = os.path.join(HERE, "runtime_cache.sh")
 DECISIONS = ("if", "else", "elsif", "case")
 
 # Every block is measured over the files its own file list alone names. A file that two or
@@ -89,7 +90,8 @@ def run_tests(tree, args):
     # C++ compile changes no count in the coverage files.
     def compile_build(sim, shared, jobs, tests):
         level = "-O1" if tests[0].kind == "case" else "-O0"
-        words = [word.replace("{opt_fast}", level) for word in shared["compile"]]
+        words = [word.replace("{opt_fast}", level).replace("{runtime_cache}", RUNTIME_CACHE)
+                 for word in shared["compile"]]
         return plain_compile(sim, dict(shared, compile=words), jobs, tests)
 
     # The runner loads recipes from its own folder only and gives every run the same
@@ -105,6 +107,7 @@ def run_tests(tree, args):
         results[test.name] = test.status == "PASS"
         plain_report(test)
 
+    os.environ["CCACHE_DIR"] = os.path.join(WORK, "ccache")
     runner.SIMS = os.path.join(WORK, "sim")
     runner.load_recipe = lambda name: recipe
     runner.compile_build = compile_build
