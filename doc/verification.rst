@@ -819,7 +819,10 @@ test list. ``dv/coverage/run_coverage.py`` runs every test of
 ``dv/coverage/verilator_cov.json`` (``--coverage-line --coverage-user``),
 gives each run its own coverage file, merges the files of the passing runs
 with ``verilator_coverage`` and writes ``build/coverage/summary.txt`` and an
-annotated copy of the sources. Builds go to ``build/cov/``.
+annotated copy of the sources. Builds go to ``build/cov/``. The Verilator
+runtime files come out the same in every build, so their compiles go through
+ccache (``dv/coverage/runtime_cache.sh``, cache in ``build/cov/ccache``) and
+only the first build of a run compiles them.
 
 - Only files under ``rtl/`` are counted.
 - A line is covered when a block containing it ran.
