@@ -714,6 +714,7 @@ def keep_inputs(tests):
     for test in failed:
         shutil.rmtree(test.case_dir, ignore_errors=True)
         print("%-10s %-36s %s" % ("FAIL", test.name, test.detail), flush=True)
+    os.makedirs(CASES, exist_ok=True)
     with open(os.path.join(CASES, "inputs.json"), "w") as handle:
         json.dump({"seed": SEED}, handle)
     print("%d case folders prepared, %d failed" % (len(tests) - len(failed), len(failed)))
