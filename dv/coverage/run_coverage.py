@@ -15,6 +15,7 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 WORK = os.path.join(ROOT, "build", "cov")
 OUT = os.path.join(ROOT, "build", "coverage")
 LIMIT = 90.0
+RUNTIME_CACHE = os.path.join(HERE, "runtime_cache.sh")
 DECISIONS = ("if", "else", "elsif", "case")
 
 # Every block is measured over the files its own file list alone names. A file that two or
@@ -89,7 +90,8 @@ def run_tests(tree, args):
     # C++ compile changes no count in the coverage files.
     def compile_build(sim, shared, jobs, tests):
         level = "-O1" if tests[0].kind == "case" else "-O0"
-        words = [word.replace("{opt_fast}", level) for word in shared["compile"]]
+        words = [word.replace("{opt_fast}", level).replace("{runtime_cache}", RUNTIME_CACHE)
+                 for word in shared["compile"]]
         return plain_compile(sim, dict(shared, compile=words), jobs, tests)
 
     # The runner loads recipes from its own folder only and gives every run the same
@@ -105,6 +107,7 @@ def run_tests(tree, args):
         results[test.name] = test.status == "PASS"
         plain_report(test)
 
+    os.environ["CCACHE_DIR"] = os.path.join(WORK, "ccache")
     runner.SIMS = os.path.join(WORK, "sim")
     runner.load_recipe = lambda name: recipe
     runner.compile_build = compile_build
@@ -112,6 +115,8 @@ def run_tests(tree, args):
     runner.report = report
     sys.argv = ["run_tests.py", "--sim", "verilator_cov", "--list", os.path.abspath(args.list),
                 "--jobs", str(args.jobs), "--cases", os.path.join(WORK, "cases")] + args.patterns
+    if args.inputs:
+        sys.argv += ["--inputs", os.path.abspath(args.inputs)]
     runner.main()
     return results, sorted(glob.glob(os.path.join(dat_dir, "*.dat")))
 
@@ -291,7 +296,10 @@ def main():
     parser.add_argument("--add", action="store_true",
                         help="keep the results of the last run and add this one's (same tree or commit)")
     parser.add_argument("--report-only", action="store_true", help="merge the .dat files of the last run")
+    parser.add_argument("--inputs", help="case folders of the working tree built by run_tests.py --prepare-only")
     args = parser.parse_args()
+    if args.inputs and args.commit:
+        raise SystemExit("--inputs holds the cases of the working tree, not of --commit")
 
     results_path = os.path.join(WORK, "results.json")
     saved = {"results": {}, "label": None}
