@@ -143,32 +143,35 @@ routed layout, in ps. Measured by ``make pnr`` (``PNR_LAYOUT=units``) and
 ======================== ============================= =============================
 Figure                   units (sign-off)              default (flat)
 ======================== ============================= =============================
-Cells, without fill      542,727                       519,477
-Hold buffers             63,063                        66,005
+Cells, without fill      544,431                       519,477
+Hold buffers             69,695                        66,005
 Macros                   57                            57
-Cell area                228,083 µm² (macros 159,152)  226,139 µm² (macros 159,152)
-Die                      490,679 µm²                   486,388 µm²
+Cell area                228,861 µm² (macros 159,152)  226,139 µm² (macros 159,152)
+Die                      492,140 µm²                   486,388 µm²
 Utilization              47.1%                         47.1%
 Router DRC violations    0                             0
-Unrouted nets            0 of 543,579                  0 of 527,586
+Unrouted nets            0 of 553,437                  0 of 527,586
 Data ports with min and  587 of 587                    587 of 587
 max delays
-WC setup, hold slack     +706.5, +37.2                 +419.9, +52.4
-BC setup, hold slack     +1,574.0, +15.8               +1,383.0, +13.4
+WC setup, hold slack     +560.3, +47.4                 +419.9, +52.4
+BC setup, hold slack     +1,561.0, +16.9               +1,383.0, +13.4
 Failing endpoints        0                             0
-Flow time                30.5 min                      16.8 min
+Flow time                27.2 min                      16.8 min
 ======================== ============================= =============================
 
 The ``units`` layout ran once through ``make pnr`` from an empty build
-folder on the RTL of commit 7993744, where the reconfiguration flush waits for
-``ref_busy`` and the temporal blend keeps a 12-bit alpha, and the report check
-and every sign-off check passed in that run. It took 65 minutes on 8 cores
-shared with another layout and test runs. The worst setup path at WC and the
-worst hold path at BC both start at the reset synchronizer. The clock reaches
-the register clock pins 488 to 595 ps after the clock port at WC and 293 to
-368 ps at BC. The wider blend product of stn_tnr's lanes makes each lane's
-proof against the RTL take 280 to 315 s, where the 8-bit alpha took 24 to
-31 s. The run before, on the RTL of commit 945d13d with the common APB access
+folder on the RTL of commit 3223476, where the spatial filter sends its pixel
+in 12.4 and the temporal blend works in 1/32 DN with a four-fraction-bit
+motion index, and the report check and every sign-off check passed in that
+run. It took 54 minutes on 8 cores shared with test runs. The worst setup
+path at WC and the worst hold path at BC both start at the reset
+synchronizer. The clock reaches the register clock pins 522 to 661 ps after
+the clock port at WC and 316 to 389 ps at BC. The wide blend products of
+stn_tnr's lanes make each lane's proof against the RTL take 182 to 210 s,
+where the 8-bit alpha took 24 to 31 s. The run before, on the RTL of commit
+7993744 with the 12-bit filtered pixel, had 542,727 cells and +706.5 and
++37.2 ps at WC, +1,574.0 and +15.8 ps at BC. The one before that, on the RTL
+of commit 945d13d with the common APB access
 and table register cells, had 536,108 cells and +511.1 and +51.9 ps at WC,
 +1,565.0 and +10.4 ps at BC. The same layout on the RTL with the ingress's two
 pairing controls (commit cf574d9) had 542,264 cells and +639.4 and +51.1 ps

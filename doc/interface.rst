@@ -100,7 +100,7 @@ delay and every output path loses it. Neighbouring registers clocked in
 balance with this block's registers, rather than with its ``clk`` pin, leave
 every input path that much less time than the layout was timed with. In the
 sign-off layout (``make pnr``) the clock reaches the register clock pins
-488 to 595 ps after ``clk`` at the WC corner and 293 to 368 ps after it at
+522 to 661 ps after ``clk`` at the WC corner and 316 to 389 ps after it at
 the BC corner.
 
 Reset

@@ -251,28 +251,27 @@ the routed layout:
 
 | Layout | Corner | Setup slack | Hold slack | Cells (without fill) | Cell area | Macros | Router DRC | Unrouted nets | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| units (sign-off) | WC | +706.5 ps | +37.2 ps | 542,727 | 228,083 µm² | 57 | 0 | 0 | `make pnr` |
-| units (sign-off) | BC | +1,574.0 ps | +15.8 ps | | | | | | `make pnr` |
+| units (sign-off) | WC | +560.3 ps | +47.4 ps | 544,431 | 228,861 µm² | 57 | 0 | 0 | `make pnr` |
+| units (sign-off) | BC | +1,561.0 ps | +16.9 ps | | | | | | `make pnr` |
 | default (flat), earlier RTL | WC | +419.9 ps | +52.4 ps | 519,477 | 226,139 µm² | 57 | 0 | 0 | `make pnr PNR_LAYOUT=default` |
 | default (flat), earlier RTL | BC | +1,383.0 ps | +13.4 ps | | | | | | `make pnr PNR_LAYOUT=default` |
 
 `units` is the sign-off layout, and the flat `default` layout is kept for comparison only: it ran
 on the RTL before the spatial filter was split and was not repeated. The sign-off run was one call
-of `make pnr` from an empty build folder on the RTL of commit 7993744, where the reconfiguration
-flush also waits for the last fetched reference entries to be counted and the temporal blend
-keeps a 12-bit alpha. It took 65 minutes on 8 cores shared with another layout and test runs,
-30.5 of them in the layout flow, and every one of its 587 data ports has a minimum and a maximum
-delay. The clock reaches the register clock pins 488 to 595 ps after `clk` at WC and 293 to 368
-ps after it at BC. The same call ran every check below. The run before, on the RTL of commit
-945d13d with the common APB access and table register cells, had +511.1 and +51.9 ps at WC and
-+1,565.0 and +10.4 ps at BC on 536,108 cells, and the release layout before the ingress change
-(commit fdd1a7d) had +400.3 and +40.8 ps at WC and +1,507.0 and +15.5 ps at BC on 521,426
-cells.
+of `make pnr` from an empty build folder on the RTL of commit 3223476, where the spatial filter
+sends its pixel in 12.4 and the temporal blend works in 1/32 DN with a motion index of four
+fraction bits. It took 54 minutes on 8 cores shared with test runs, 27.2 of them in the layout
+flow, and every one of its 587 data ports has a minimum and a maximum delay. The clock reaches
+the register clock pins 522 to 661 ps after `clk` at WC and 316 to 389 ps after it at BC. The
+same call ran every check below. The run before, on the RTL of commit 7993744 with the 12-bit
+filtered pixel, had +706.5 and +37.2 ps at WC and +1,574.0 and +15.8 ps at BC on 542,727 cells,
+and the release layout before the ingress change (commit fdd1a7d) had +400.3 and +40.8 ps at WC
+and +1,507.0 and +15.5 ps at BC on 521,426 cells.
 
 | Sign-off check | Result | Measured by |
 |---|---|---|
-| Routed `units` netlist against its synthesized netlist | proved (32 s) | `make pnr` (pnr-lec-routed) |
-| Synthesized `units` netlist against the RTL, module by module | every job proved (exit 0): the 25 variants of the spatial filter's tap (2 to 10 s each), its normalization (10 s), its lane with taps and normalization as boxes (19 s), stn_snr with its lanes as boxes (10 s), the 4 lane variants of stn_tnr (280 to 315 s) and stn_tnr with its lanes as boxes (3 s), stn_regs (14 s), stn_ingress (2 s), stn_band (62 s), stn_me (36 s), stn_wr (19 s), stn_refrd (3 s) and the logic around the units (1 s) | `make pnr` (pnr-lec-rtl) |
+| Routed `units` netlist against its synthesized netlist | proved (34 s) | `make pnr` (pnr-lec-routed) |
+| Synthesized `units` netlist against the RTL, module by module | every job proved (exit 0): the 25 variants of the spatial filter's tap (2 to 12 s each), its normalization (7 s), its lane with taps and normalization as boxes (12 s), stn_snr with its lanes as boxes (6 s), the 4 lane variants of stn_tnr (182 to 210 s) and stn_tnr with its lanes as boxes (4 s), stn_regs (12 s), stn_ingress (2 s), stn_band (43 s), stn_me (34 s), stn_wr (14 s), stn_refrd (2 s) and the logic around the units (1 s) | `make pnr` (pnr-lec-rtl) |
 | smoke_small on the routed `units` netlist | passed | `make pnr` (pnr-gls) |
 | Control outputs known from the first cycle after reset, started from X, on the routed netlist | passed, 2,349 cycles checked, none unknown | `make pnr` (pnr-gls) |
 | smoke_small and the X-start check on the flat netlist of `make synth`, release RTL before the ingress change | passed, 2,349 cycles checked, none unknown | `make gls`, `make xstart` |
@@ -288,9 +287,11 @@ worst endpoints. The estimate varies from run to run (between 11 and 318 ps over
 runs of this release), because the tool builds adders only as fast as the clock needs. These
 `make synth` figures are of the release RTL before the ingress change. The synthesis inside
 `make pnr` on the current RTL, with the units and the spatial filter's pieces kept whole, reports
-387,615 cells (82,326 registers) and a worst slack of +324 ps, on the blend product of a
-temporal blend lane (`u_tnr.g_lane[3].u_lane.product_q`), with the layout estimate met by 700 ps. The spatial filter is most of the area (157 multipliers
-per pixel, 628 per clock).
+392,537 cells (83,402 registers) and a worst slack of +115 ps, on the top piece of the weight
+product of a spatial filter tap (`u_snr.g_pixel[0].u_lane.g_tap[9].u_tap.piece_top_s13`), with
+the layout estimate met by 760 ps. Every lane registers its own copy of its taps for those
+products, so a window pixel drives the multipliers of one lane only. The spatial filter is most
+of the area (157 multipliers per pixel, 628 per clock).
 
 ### Demosaic (stn_dm_top)
 
