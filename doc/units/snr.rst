@@ -36,8 +36,10 @@ level and equivalence).
 
 A value that many products of a stage read is registered once more near them,
 one copy per group of readers, so that no register drives the multipliers of a
-whole lane: the sigma reciprocal and its msb are copied for every tap, and
-SPATIAL_W for every lane. The copies carry the ``keep`` attribute, because
+whole lane: the sigma reciprocal and its msb are copied for every tap,
+SPATIAL_W for every lane, and the window pixels of each lane's 25 taps are
+registered again at stage 12 for its ``w·t`` products, so that a window pixel
+drives the multipliers of one lane. The copies carry the ``keep`` attribute, because
 synthesis otherwise joins registers that always hold the same value in a flat
 build.
 
