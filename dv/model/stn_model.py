@@ -118,14 +118,14 @@ def ratio(d, s):
     return (d * r + np.left_shift(1, e + 2)) >> (e + 3)
 
 
-def lut_interp(table, index, round_shift):
+def lut_interp(table, index, round_shift, fraction_bits=8):
     table = as_int(table)
     index = as_int(index)
-    k = index >> 8
-    f = index & 0xFF
+    k = index >> fraction_bits
+    f = index & ((1 << fraction_bits) - 1)
     lo = table[k]
     hi = table[k + 1]
-    return (256 * lo + (hi - lo) * f + (1 << (round_shift - 1))) >> round_shift
+    return ((1 << fraction_bits) * lo + (hi - lo) * f + (1 << (round_shift - 1))) >> round_shift
 
 
 def sigma(level, noise):
@@ -134,13 +134,7 @@ def sigma(level, noise):
 
 def sigma16(level, noise):
     """Noise profile at a 12.4 level, unsigned 8.8 DN before the clamp"""
-    noise = as_int(noise)
-    level = as_int(level)
-    k = level >> 12
-    f = level & 0xFFF
-    lo = noise[k]
-    hi = noise[k + 1]
-    return (4096 * lo + (hi - lo) * f + 128) >> 8
+    return lut_interp(noise, level, 8, 12)
 
 
 def range_weight(v, range_lut):
@@ -158,10 +152,7 @@ def alpha_of(t, motion_lut):
     """Reference weight in 1/4096 at a motion index with four fraction bits"""
     t = as_int(t)
     table = motion_table(motion_lut)
-    inside = np.minimum(t, MOTION_INDEX_END - 1)
-    k = inside >> 12
-    f = inside & 4095
-    value = (4096 * table[k] + (table[k + 1] - table[k]) * f + 128) >> 8
+    value = lut_interp(table, np.minimum(t, MOTION_INDEX_END - 1), 8, 12)
     return np.where(t >= MOTION_INDEX_END, 0, value)
 
 
