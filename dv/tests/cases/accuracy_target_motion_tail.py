@@ -41,11 +41,12 @@ def canvas(s, seed, height, width):
     return image + texture - 2048
 
 
-def sequence(s, seed, width, height, count):
+def sequence(s, seed, width, height, count, profile_of=profile, canvas_of=canvas, motion_shift=1):
+    # SCENE_CUT keeps the first frame of a scene from blending with the last one of the previous scene
     ctrl = m.CTRL_SPATIAL_EN | m.CTRL_TEMPORAL_EN | m.CTRL_SCENE_CUT
-    s.program(width, height, ctrl=ctrl, motion_shift=1, zero_bias=16,
-              profile=profile(s.rng("tables/" + seed)))
-    scene = canvas(s, seed, height + 2 * MARGIN, width + 2 * MARGIN)
+    s.program(width, height, ctrl=ctrl, motion_shift=motion_shift, zero_bias=16,
+              profile=profile_of(s.rng("tables/" + seed)))
+    scene = canvas_of(s, seed, height + 2 * MARGIN, width + 2 * MARGIN)
     noise = s.scenes("noise/" + seed)
     for index in range(count):
         top, left = MARGIN + index * STEP[0], MARGIN + index * STEP[1]

@@ -1,7 +1,7 @@
 import numpy as np
 
 import stn_model as m
-from scenario import crop
+from scenario import load_case
 
 SEEDS = ["acorn", "alder", "anvil", "aspen", "badger", "basil", "beacon", "bramble",
          "canyon", "cobalt", "comet", "coral", "dune", "falcon", "fennel", "flint",
@@ -10,13 +10,10 @@ SEEDS = ["acorn", "alder", "anvil", "aspen", "badger", "basil", "beacon", "bramb
          "onyx", "orchid", "pebble", "pine", "quartz", "quill", "raven", "reed",
          "saffron", "sage", "tundra", "umber", "violet", "willow", "yarrow", "zephyr"]
 FRAMES = 6
-NOISE_SIGMA = 30.0
 NOISE_RAISE = 32                     # up to 2 DN in 8.4
 WAVES = 6
 WAVE_PEAK = 400.0                    # largest amplitude of each sinusoid
 TEXTURE = 150                        # per-pixel texture, uniform within +-TEXTURE
-STEP = (-2, -2)                      # crop window, so the scene moves right and down
-MARGIN = 16
 
 
 def profile(rng):
@@ -47,24 +44,10 @@ def canvas(s, seed, height, width):
     return np.clip(image + texture, 0, 4095)
 
 
-def sequence(s, seed, width, height, profile_of=profile, motion_shift=1):
-    # SCENE_CUT keeps the first frame of a scene from blending with the last one of the previous scene
-    ctrl = m.CTRL_SPATIAL_EN | m.CTRL_TEMPORAL_EN | m.CTRL_SCENE_CUT
-    s.program(width, height, ctrl=ctrl, motion_shift=motion_shift, zero_bias=16,
-              profile=profile_of(s.rng("tables/" + seed)))
-    scene = canvas(s, seed, height + 2 * MARGIN, width + 2 * MARGIN)
-    noise = s.scenes("noise/" + seed)
-    for index in range(FRAMES):
-        top, left = MARGIN + index * STEP[0], MARGIN + index * STEP[1]
-        image = noise.noisy(crop(scene, top, left, height, width), NOISE_SIGMA)
-        s.frame(image)
-    s.drain()
-    s.check_results()
-
-
 def build(s, seeds=SEEDS):
+    tail = load_case("accuracy_target_motion_tail")
     width, height = 128, 32
     s.measure = ["accuracy"]
     s.targets = {"accuracy": {"mae": 0.5, "max": 2}}
     for seed in seeds:
-        sequence(s, seed, width, height)
+        tail.sequence(s, seed, width, height, FRAMES, profile, canvas)
