@@ -179,16 +179,17 @@ stn_dm_ram_chk       a_one_access, a_addr_range,     every RAM wrapper of the bu
                      a_wdata_known                   access per clock, address in range
 ==================== =============================== ================================================
 
-stn_dm_top_chk follows the ingress from the ports. It keeps the accepted
-beats in a copy of the input buffer and places them in frames in order. A
-beat that opens a frame waits there for the frame's snapshot, which is the
-GEOMETRY value of the checker's own register copy in the first cycle of the
-ingress's frame-start request (``ing_sof_req``, connected by the bind). A
-write that completes before that cycle is therefore in the snapshot, as the
-interface specifies (Frames). The frame is then dropped or gives one output
-frame of that shape. The netlist testbench binds the checker to the
-testbench, so the request is taken from the ingress instance by its
-hierarchical name.
+stn_dm_top_chk follows the ingress from the ports through its instance of
+stn_in_frames_chk, a block that the tone mapper's port checker uses as well.
+It keeps the accepted beats in a copy of the input buffer and places them in
+frames in order. A beat that opens a frame waits there for the frame's
+snapshot, which is the GEOMETRY value of the checker's own register copy in
+the first cycle of the ingress's frame-start request (``ing_sof_req``,
+connected by the bind). A write that completes before that cycle is
+therefore in the snapshot, as the interface specifies (Frames). The frame is
+then dropped or gives one output frame of that shape. The netlist testbench
+binds the checker to the testbench, so the request is taken from the ingress
+instance by its hierarchical name.
 
 The line delay is checked from the row times that tb_dm_top writes to
 row_times.txt, the edges of the first and last accepted beat of every input

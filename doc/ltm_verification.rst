@@ -66,14 +66,15 @@ line delay                    no output row starts before input row min(r + 61, 
 statistics sets               a G3 sample, quad or pixel is counted in the set of its row's ctx
 ============================= =================================================================
 
-stn_ltm_top_chk follows the ingress from the ports. It keeps the accepted
-beats in a copy of the input buffer and places them in frames in order. A
-beat that opens a frame waits there for the frame's snapshot, which is the
-GEOMETRY value of the checker's own register copy in the first cycle of the
-ingress's frame-start request (``ing_sof_req``, connected by the bind). A
-write that completes before that cycle is therefore in the snapshot, as the
-interface specifies (Frames). The frame is then dropped or gives one output
-frame of that shape.
+stn_ltm_top_chk follows the ingress from the ports through its instance of
+stn_in_frames_chk, a block that the demosaic's port checker uses as well. It
+keeps the accepted beats in a copy of the input buffer and places them in
+frames in order. A beat that opens a frame waits there for the frame's
+snapshot, which is the GEOMETRY value of the checker's own register copy in
+the first cycle of the ingress's frame-start request (``ing_sof_req``,
+connected by the bind). A write that completes before that cycle is
+therefore in the snapshot, as the interface specifies (Frames). The frame is
+then dropped or gives one output frame of that shape.
 
 Directed cases
 --------------

@@ -42,13 +42,6 @@ module stn_dm_top_chk #(
   // Assertions sample the reset synchronously through disable iff, which is intended.
   /* verilator lint_off SYNCASYNCNET */
 
-  localparam int P = PIXELS_PER_CLOCK;
-
-  typedef struct {
-    int row_beats;
-    int rows;
-  } frame_t;
-
   // RESET WINDOW
   // Copy of the block's synchronizer. While live is low the block is in reset.
   logic [1:0] sync;
@@ -153,202 +146,54 @@ module stn_dm_top_chk #(
   end
 
   // INPUT AND OUTPUT FRAMES
-  // The ingress is followed from the ports: which accepted beats open a frame, which frames are
-  // dropped for their geometry, and where every row ends. Accepted beats wait in a copy of the
-  // input buffer until the frame they belong to is known. A frame takes GEOMETRY as the block
-  // snapshots it, which is the shadow above in the first cycle of the ingress's frame-start
-  // request (ing_sof_req), so a write that completes before that cycle is in and a later one
-  // is not. Every legal input frame must then give one output frame of exactly that shape.
   localparam int BUFFER_BEATS = 16;
 
-  typedef struct packed {
-    bit user;
-    bit last;
-  } beat_t;
-
-  logic        request_q;
-  beat_t       buffered[$];  // accepted beats not yet placed in a frame
-  logic [31:0] snapshots[$];  // copies taken for frame starts not yet placed
-  logic        in_frame;
-  logic        dropping;
-  logic        discarding;
-  int          in_rows;
-  int          in_beats;
-  int          in_row_beats;
-  int          in_height;
-  frame_t      expected[$];
-  int          frames_taken;
-  int          frames_dropped;
+  logic        copy_now;
   int          snapshots_left;
   int          buffered_beats;
-  logic        walked_drop;  // covers of the last cycle's placed beats
+  logic        walked_drop;
   logic        walked_discard;
   logic        walked_drop_end;
-
   logic        out_open;
   int          out_rows;
   int          out_col;
   int          out_row_beats;
   int          out_height;
-
-  // head of the expected frames, kept in plain variables for the assertions
   logic        head_valid;
   int          head_row_beats;
 
-  wire         copy_now = ing_sof_req && !request_q;
-
-  function automatic bit legal(logic [31:0] value);
-    int width = int'(value[13:0]);
-    int height = int'(value[28:16]);
-    return width % 4 == 0 && width >= 16 && width <= MAX_WIDTH && height % 2 == 0 && height >= 8 &&
-        height <= MAX_HEIGHT;
-  endfunction
-
-  always @(posedge clk or negedge rst_n) begin
-    logic [31:0] frame_geometry;
-    bit          opens;
-    int          rows;
-    int          beats;
-    int          row_beats;
-    int          height;
-    int          col;
-    bit          frame;
-    bit          drop;
-    bit          discard;
-    int          taken;
-    int          dropped;
-    beat_t       head;
-    frame_t      entry;
-    if (!rst_n || !live) begin
-      request_q       <= 1'b0;
-      in_frame        <= 1'b0;
-      dropping        <= 1'b0;
-      discarding      <= 1'b0;
-      in_rows         <= 0;
-      in_beats        <= 0;
-      out_open        <= 1'b0;
-      buffered.delete();
-      snapshots.delete();
-      expected.delete();
-      snapshots_left  <= 0;
-      buffered_beats  <= 0;
-      walked_drop     <= 1'b0;
-      walked_discard  <= 1'b0;
-      walked_drop_end <= 1'b0;
-      head_valid      <= 1'b0;
-      if (!rst_n) begin
-        in_row_beats   <= 0;
-        in_height      <= 0;
-        out_rows       <= 0;
-        out_col        <= 0;
-        out_row_beats  <= 0;
-        out_height     <= 0;
-        head_row_beats <= 0;
-      end
-    end else begin
-      // snapshot and accepted beat
-      request_q <= ing_sof_req;
-      if (copy_now) snapshots.push_back(geometry);
-      if (in_beat) buffered.push_back('{s_axis_tuser, s_axis_tlast});
-
-      // Beats are placed in order, and a beat that opens a frame waits for its snapshot
-      frame = in_frame;
-      drop = dropping;
-      discard = discarding;
-      rows = in_rows;
-      beats = in_beats;
-      row_beats = in_row_beats;
-      height = in_height;
-      taken = frames_taken;
-      dropped = frames_dropped;
-      walked_drop <= 1'b0;
-      walked_discard <= 1'b0;
-      walked_drop_end <= 1'b0;
-      while (buffered.size() > 0) begin
-        head = buffered[0];
-        opens = head.user || (!frame && !drop && !discard);
-        if (opens && snapshots.size() == 0) break;
-        void'(buffered.pop_front());
-        if (drop) walked_drop <= 1'b1;
-        if (drop && head.user) walked_drop_end <= 1'b1;
-        if (discard && !opens) walked_discard <= 1'b1;
-        if (opens) begin
-          frame_geometry = snapshots.pop_front();
-          drop = !legal(frame_geometry);
-          discard = 1'b0;
-          frame = !drop;
-          rows = 0;
-          beats = 0;
-          if (drop) begin
-            dropped++;
-          end else begin
-            entry.row_beats = int'(frame_geometry[13:0]) / P;
-            entry.rows = int'(frame_geometry[28:16]);
-            expected.push_back(entry);
-            taken++;
-            row_beats = entry.row_beats;
-            height = entry.rows;
-          end
-        end
-        if (discard && !opens) begin
-          if (head.last) discard = 1'b0;
-        end else if (frame) begin
-          // a row ends at tlast or at W, and a row cut at W discards the rest up to tlast
-          beats++;
-          if (head.last || beats == row_beats) begin
-            if (!head.last) discard = 1'b1;
-            beats = 0;
-            rows++;
-            if (rows == height) frame = 1'b0;
-          end
-        end
-      end
-      in_frame       <= frame;
-      dropping       <= drop;
-      discarding     <= discard;
-      in_rows        <= rows;
-      in_beats       <= beats;
-      in_row_beats   <= row_beats;
-      in_height      <= height;
-      frames_taken   <= taken;
-      frames_dropped <= dropped;
-      buffered_beats <= buffered.size();
-      snapshots_left <= snapshots.size();
-
-      // output beat
-      if (out_beat) begin
-        rows = out_rows;
-        col = out_col;
-        row_beats = out_row_beats;
-        height = out_height;
-        if (!out_open && expected.size() > 0) begin
-          row_beats = expected[0].row_beats;
-          height = expected[0].rows;
-          void'(expected.pop_front());
-          rows = 0;
-          col = 0;
-        end
-        col++;
-        if (col == row_beats) begin
-          col = 0;
-          rows++;
-        end
-        out_open      <= rows < height;
-        out_rows      <= rows;
-        out_col       <= col;
-        out_row_beats <= row_beats;
-        out_height    <= height;
-      end
-
-      head_valid <= expected.size() > 0;
-      if (expected.size() > 0) head_row_beats <= expected[0].row_beats;
-    end
-  end
-
-  initial begin
-    frames_taken = 0;
-    frames_dropped = 0;
-  end
+  stn_in_frames_chk #(
+      .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+      .MIN_WIDTH       (MIN_WIDTH),
+      .MIN_HEIGHT      (MIN_HEIGHT),
+      .MAX_WIDTH       (MAX_WIDTH),
+      .MAX_HEIGHT      (MAX_HEIGHT)
+  ) u_in_frames_chk (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .live           (live),
+      .in_beat        (in_beat),
+      .in_user        (s_axis_tuser),
+      .in_last        (s_axis_tlast),
+      .out_beat       (out_beat),
+      .ing_sof_req    (ing_sof_req),
+      .geometry       (geometry),
+      .copy_now       (copy_now),
+      .snapshots_left (snapshots_left),
+      .buffered_beats (buffered_beats),
+      .frames_ended   (),
+      .frames_sent    (),
+      .walked_drop    (walked_drop),
+      .walked_discard (walked_discard),
+      .walked_drop_end(walked_drop_end),
+      .out_open       (out_open),
+      .out_rows       (out_rows),
+      .out_col        (out_col),
+      .out_row_beats  (out_row_beats),
+      .out_height     (out_height),
+      .head_valid     (head_valid),
+      .head_row_beats (head_row_beats)
+  );
 
   // A snapshot the checker could not place, or a frame start the block never requested, puts
   // the two out of step, so both are caught here rather than as a wrong row length later

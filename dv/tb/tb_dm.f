@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/tb
 dv/tb/tb_dm_top.sv
+dv/checkers/stn_in_frames_chk.sv
 dv/checkers/stn_dm_top_chk.sv
 dv/checkers/stn_dm_ring_port_chk.sv
 dv/checkers/stn_dm_ram_chk.sv
