@@ -407,14 +407,14 @@ tone mapper has not been laid out, and no netlist of it has been proved against 
 
 ### Tests of the four blocks
 
-`make test` runs the four model self-tests (204, 97, 135 and 159 checks), then 237 tests: 47
-top-level scenarios and build variants of `stn_top` and 15 runs of its unit testbenches, 33
+`make test` runs the four model self-tests (257, 97, 135 and 159 checks), then 244 tests: 50
+top-level scenarios and build variants of `stn_top` and 15 runs of its unit testbenches, 35
 top-level scenarios, targets and build variants of the demosaic and 19 runs of its unit
 testbenches, 73 top-level scenarios, targets and build variants of the HDR merge (8 of them
-seeded reruns) and 2 runs of its unit testbench, 36 of the tone mapper and 4 runs of its unit
+seeded reruns) and 2 runs of its unit testbench, 38 of the tone mapper and 4 runs of its unit
 testbenches, and 4 runs each of the testbenches of the table interpolation cell and the shared
 ingress. `make coverage` measures, over the same tests, each block's own RTL and the common cells
-that two or more blocks build: `stn_top` 99.7% of lines (1,502 of 1,506) and 99.4% of branches
+that two or more blocks build: `stn_top` 99.7% of lines (1,505 of 1,509) and 99.4% of branches
 (619 of 623), the demosaic 100% (453 lines, 193 branches), the HDR merge 100% (569 lines, 220
 branches), the tone mapper 100% (1,440 lines, 576 branches) and the common cells 100% (751 lines,
 381 branches), with eight exclusions, each with its reason in `dv/coverage/exclusions.txt`, and
