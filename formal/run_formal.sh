@@ -60,7 +60,8 @@ done
 # Under make ci the phases share make's jobserver. The first task runs on this script's own
 # slot, and while that one runs, every other task waits for a slot and hands it back at its end.
 # The wait for a slot gives up each second to look whether the own slot is free again, because a
-# blocking read would leave the own slot idle until some other phase handed a slot back.
+# blocking read would leave the own slot idle until some other phase handed a slot back. A read
+# that times out can still have taken a slot, so the token decides, not the exit status.
 fifo=$(sed -n 's/.*--jobserver-auth=fifo:\([^ ]*\).*/\1/p' <<<"${MAKEFLAGS:-}")
 if [ -p "$fifo" ]; then
     exec {slots}<>"$fifo"
@@ -75,8 +76,8 @@ for entry in "${tasks[@]}"; do
     done
     token=
     while [ -n "$fifo" ] && jobs -rp | grep -qx "${own:-none}"; do
-        read -r -t 1 -N 1 -u "$slots" token && break
-        token=
+        read -r -t 1 -N 1 -u "$slots" token
+        [ -n "$token" ] && break
     done
     if [ -n "$token" ]; then
         (
