@@ -910,13 +910,13 @@ ltm_long_stalls is byte for byte the same at all three levels.
 the working tree, and ``--report-only`` redoes the merge and the summary.
 
 Results of ``make coverage`` in the clean-clone run of ``.ci/run`` on commit
-9e41d2c, with all 252 coverage runs of the four blocks passing and all 170
+dd9f04b, with all 259 coverage runs of the four blocks passing and all 172
 cover properties and covergroup bins of the checkers hit:
 
 =========== ==================== ================
 Group       Lines                Branches
 =========== ==================== ================
-stn_top     1502/1506 (99.7 %)   619/623 (99.4 %)
+stn_top     1505/1509 (99.7 %)   619/623 (99.4 %)
 demosaic    453/453 (100 %)      193/193 (100 %)
 HDR merge   569/569 (100 %)      220/220 (100 %)
 tone mapper 1440/1440 (100 %)    576/576 (100 %)

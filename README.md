@@ -418,14 +418,17 @@ that two or more blocks build: `stn_top` 99.7% of lines (1,505 of 1,509) and 99.
 (619 of 623), the demosaic 100% (453 lines, 193 branches), the HDR merge 100% (569 lines, 220
 branches), the tone mapper 100% (1,440 lines, 576 branches) and the common cells 100% (751 lines,
 381 branches), with eight exclusions, each with its reason in `dv/coverage/exclusions.txt`, and
-every cover property and covergroup bin of the checkers (170 in all) is hit. `make formal`
+every cover property and covergroup bin of the checkers (172 in all) is hit. `make formal`
 passes 35 tasks (25 proofs by k-induction, 10 cover checks). `make mutants` runs 106 deliberate
 faults: of the 30 rows of `stn_top`, 22 are caught by a test, 7 are proved equivalent and one is
 waived (M30); of the 30 rows of the demosaic, 26 are caught and 4 are proved equivalent; of the
 30 rows of the HDR merge, 24 are caught and 6 are proved equivalent; of the 16 rows of the tone
 mapper, 13 are caught, 2 are proved equivalent and one is waived (M98). The reasons of both
-waivers are in `dv/mutants/waivers.tsv`. `.ci/run` took 27 minutes 49 seconds on 8 cores from a
-clean clone with an empty HOME, with all of the above passing (its `make ci` line: 1,665 s).
+waivers are in `dv/mutants/waivers.tsv`. `.ci/run` took 25 minutes 48 seconds on 8 cores from a
+clean clone of commit dd9f04b with an empty HOME, with all of the above passing, while another
+clean-clone run shared the machine for most of that time. Its `make ci` line gave 1,336 s, after
+260 s of case preparation: lint 159 s, test 658 s, elab 20 s, coverage 1,076 s, formal 226 s and
+mutants 547 s.
 
 ## Release status
 
@@ -527,8 +530,6 @@ so it is not part of the release.
   `stn_lut_interp` at 33 and 17 knots (the tone mapper's tables, whose index is limited before
   the read) and in `stn_ram_sp` at the tone mapper's MAX_WIDTH 256 build. It passes, and the
   warnings were not removed.
-- `.ci/run` takes 27 minutes 49 seconds on 8 cores, close to the half hour it aims at. The
-  coverage phase sets that time (1,665 s), and the other phases run beside it.
 - Tone mapper: no layout, no proof of a netlist against the RTL and no formal proof yet.
   `make synth-ltm` is its only implementation run.
 - Tone mapper: the accuracy target holds with up to 1.87 DN over four seeds of its scene, but
