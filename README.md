@@ -426,9 +426,10 @@ waived (M30); of the 30 rows of the demosaic, 26 are caught and 4 are proved equ
 mapper, 13 are caught, 2 are proved equivalent and one is waived (M98). The reasons of both
 waivers are in `dv/mutants/waivers.tsv`. `.ci/run` took 25 minutes 48 seconds on 8 cores from a
 clean clone of commit dd9f04b with an empty HOME, with all of the above passing, while another
-clean-clone run shared the machine for most of that time. Its `make ci` line gave 1,336 s, after
-260 s of case preparation: lint 159 s, test 658 s, elab 20 s, coverage 1,076 s, formal 226 s and
-mutants 547 s.
+clean-clone run shared the machine for most of that time. Its `make ci` line gave 1,336 s, of
+which the first 260 s prepared the case folders. The phases took lint 159 s, test 658 s, elab
+20 s, coverage 1,076 s, formal 226 s and mutants 547 s, the test, coverage and mutant phases
+counted from the end of that preparation.
 
 ## Release status
 
