@@ -76,8 +76,6 @@ module stn_top #(
 
     `include "stn_defs.vh"
 
-    localparam FILTERED_BEAT_W = PPC * FILTERED_W;
-
     // RESET
     wire rst_sync_n;
 

@@ -10,6 +10,7 @@
 // PIXELS AND STREAMS
 localparam PPC          = PIXELS_PER_CLOCK;
 localparam BEAT_W       = PPC * PIX_W;              // stream tdata
+localparam FILTERED_BEAT_W = PPC * FILTERED_W;        // spatial filter to blend, 12.4 pixels
 localparam ENTRY_PIX    = 4 * PPC;                  // pixels in one ring entry
 localparam ENTRY_W      = ENTRY_PIX * PIX_W;
 localparam RING_DEPTH   = MAX_WIDTH / ENTRY_PIX;    // entries in one row RAM

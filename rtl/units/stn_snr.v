@@ -28,7 +28,6 @@ module stn_snr #(
     // WIDTHS
     localparam RANGE_W = 12;
     localparam RANGE_TOP_SHIFT = 4;
-    localparam FILTERED_BEAT_W = PPC * FILTERED_W;
 
     // STAGES (clocks after the input)
     localparam S_IN = 1;

@@ -46,7 +46,6 @@ module stn_tnr #(
     localparam OUT_WORD_W = BEAT_W + 4;
     localparam CREDIT_W = OUT_LEVEL_W + 2;
     localparam FB_CNT_W = 3;
-    localparam FILTERED_BEAT_W = PPC * FILTERED_W;
 
     // CONTROL WORD
     localparam CTL_VALID = 0;

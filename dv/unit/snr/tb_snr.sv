@@ -9,7 +9,6 @@ module tb_snr #(
 
     localparam VMAX = 20000;                 // vectors
     localparam CMAX = 2000;                  // contexts
-    localparam FILTERED_BEAT_W = PPC * FILTERED_W;   // 12.4 filtered pixels
 
     // CLOCK AND RESET
     logic clk = 1'b0;
