@@ -329,14 +329,16 @@ are zero.
 stn_ingress
 ~~~~~~~~~~~
 
-The ingress is shared with the demosaic and the HDR merge block. The HDR
+The ingress is shared with the demosaic, the HDR merge and the local tone
+mapper. The HDR
 block pairs two streams and uses the skip and frame-end controls (HDR merge
 design specification, section Ingress pairing controls), which stn_top ties
 low. With both low the ingress behaves as described here. Its consumer may
 hold ``band_ready`` low only at the first beat of a row, because a granted
 frame start does not test the output register. Its pixel width
-PIXEL_W is 12 by default, and the three blocks build it so. A beat carries
-P·PIXEL_W bits.
+PIXEL_W is 12 by default. stn_top, the demosaic and the HDR merge build it
+so, and the tone mapper builds it at 16 bits. A beat carries P·PIXEL_W
+bits.
 
 ================== ===== ========= ==========================================================
 Signal             Dir   Width     Meaning
@@ -361,8 +363,8 @@ ing_eof            out   1         last beat of a frame
 ing_flag           out   1         with ``ing_eol``: the row is flagged
 ing_pad            out   1         the beat is zeros put in by the ingress (the rest of a short
                                    row, or the rows after an early or forced frame end); the
-                                   padded beats of a row are always its last ones. No block of
-                                   this repository reads it
+                                   padded beats of a row are always its last ones. Only the
+                                   tone mapper reads it
 ing_err            out   4         pulses, bit order of ERR_STATUS[3:0]
 ing_err_ctx        out   1         frame of ``ing_err``
 ing_cfg_err        out   1         pulse, a frame was dropped
