@@ -74,9 +74,10 @@ windows, truncation of S and rounding of the blend, raster tie order,
 exclusion and bias, flag footprints, poisoned block rows, packing, every
 ingress error and the register behaviour. The blend checks are worked by hand
 for a few pixels and bounded on random ones: the motion index against
-16·1024·\|ref − S\|/sigma in floating point, and the output between the
-rounded S and ref. On 20,000 random sums the rounded S equals the weighted mean rounded
-to 12 bits, computed separately, and a gated blend returns the rounded S. The
+16·1024·\|ref − (S + 0.5)/16\|/(max(SIGMA16(S), 256)/256) in floating point,
+and the output between the rounded S and ref. On 20,000 random sums the
+rounded S equals the weighted mean rounded to 12 bits, computed separately,
+and a gated blend returns the rounded S. The
 self-test also parses the shared include file and compares the context
 layout and register map with the model's own, and it checks the mirrored taps
 of the floating-point model's footprint.
@@ -1025,11 +1026,12 @@ Results
 ~~~~~~~
 
 Run on the default build, on 8 cores shared with other jobs. The ``units``
-rows come from one run of ``make pnr`` on the RTL with the split spatial
-filter and the registered mean SAD, and so do the flat synthesized netlist
-of ``make synth`` (370,910 cells) and its two tests. The flat ``default``
-layout and the flat proof are from the RTL before those changes and were not
-repeated.
+rows come from one run of ``make pnr`` on the RTL of commit 3223476, which
+differs from the current RTL only in where the width of a beat of filtered
+pixels is declared. The flat synthesized netlist of ``make synth`` (370,910
+cells) and its two tests are of the release RTL before the ingress change.
+The flat ``default`` layout and the flat proof are from the RTL before the
+spatial filter was split and were not repeated.
 
 =============================== ======================================== ============================
 Check                           Result                                   Measured by
@@ -1037,21 +1039,21 @@ Check                           Result                                   Measure
 smoke_small, routed ``units``   passed                                   ``make pnr`` (``pnr-gls``)
 control outputs known after     passed on the routed ``units`` netlist:  ``make pnr`` (``pnr-gls``)
 reset                           2,349 cycles checked, none unknown
-routed ``units`` against its    proved, 29 s                             ``pnr-lec-routed``
+routed ``units`` against its    proved, 34 s                             ``pnr-lec-routed``
 synthesized netlist
-stn_snr_tap                     25 variants, each proved in 2 to 14 s    ``pnr-lec-rtl``
-stn_snr_norm                    proved, 12 s                             ``pnr-lec-rtl``
-stn_snr_pixel, taps and         proved, 19 s                             ``pnr-lec-rtl``
+stn_snr_tap                     25 variants, each proved in 2 to 12 s    ``pnr-lec-rtl``
+stn_snr_norm                    proved, 7 s                              ``pnr-lec-rtl``
+stn_snr_pixel, taps and         proved, 12 s                             ``pnr-lec-rtl``
 normalization as boxes
-stn_snr, lanes as boxes         proved, 9 s                              ``pnr-lec-rtl``
-stn_tnr_lane                    4 variants, each proved in 25 to 27 s    ``pnr-lec-rtl``
-stn_tnr, lanes as boxes         proved, 6 s                              ``pnr-lec-rtl``
-stn_regs                        proved, 13 s                             ``pnr-lec-rtl``
-stn_ingress                     proved, 3 s                              ``pnr-lec-rtl``
-stn_refrd                       proved, 5 s                              ``pnr-lec-rtl``
-stn_wr                          proved, 23 s                             ``pnr-lec-rtl``
-stn_me                          proved, 47 s                             ``pnr-lec-rtl``
-stn_band                        proved, 73 s                             ``pnr-lec-rtl``
+stn_snr, lanes as boxes         proved, 6 s                              ``pnr-lec-rtl``
+stn_tnr_lane                    4 variants, each proved in 182 to 210 s  ``pnr-lec-rtl``
+stn_tnr, lanes as boxes         proved, 4 s                              ``pnr-lec-rtl``
+stn_regs                        proved, 12 s                             ``pnr-lec-rtl``
+stn_ingress                     proved, 2 s                              ``pnr-lec-rtl``
+stn_refrd                       proved, 2 s                              ``pnr-lec-rtl``
+stn_wr                          proved, 14 s                             ``pnr-lec-rtl``
+stn_me                          proved, 34 s                             ``pnr-lec-rtl``
+stn_band                        proved, 43 s                             ``pnr-lec-rtl``
 logic around the units          proved, 1 s                              ``pnr-lec-rtl``
 smoke_small, synthesized flat   passed                                   ``make gls``
 control outputs known after     passed on the flat synthesized netlist:  ``make xstart``
@@ -1065,9 +1067,8 @@ whole flat synthesized netlist  not proved: undecided (exit 2) after     ``make 
                                 3,293 s (earlier RTL)
 =============================== ======================================== ============================
 
-The unit proofs ran on the synthesized netlist of the ``units`` layout, which
-is the same file (same SHA-1) as the netlist of ``make syn-units`` on this
-RTL. Every job ended with exit 0, so the routed ``units`` netlist is proved
+The unit proofs ran on the synthesized netlist of the ``units`` layout.
+Every job ended with exit 0, so the routed ``units`` netlist is proved
 equal to the RTL through its synthesized netlist. The jobs of the units run
 without hints, because the stages of a synthesis with kept modules are of
 the whole design.
@@ -1081,7 +1082,7 @@ modules, the center tap keeps its registers (nothing passes the ports of a
 kept module), no context chain repeats a bit of the sideband delay, and
 each job is small. stn_tnr proved in 206 s as one job with the
 earlier ratio cell, and with the two-stage cell it was still open after 20
-minutes on the shared machine, when we stopped it. Its lanes are now kept
+minutes on the shared machine, when it was stopped. Its lanes are now kept
 and proved on their own as well.
 
 The router adds ports to the kept units of the routed netlist where it
