@@ -34,9 +34,10 @@ The whole block is laid out at the default build, 370,910 cells before layout
 when flat, in 12 to 17 minutes on 8 cores. The ``units`` layout is the same
 build with the units of stn_top kept as modules of their own, and inside them
 the taps, lanes and normalization of stn_snr and the lanes of stn_tnr
-(388,007 cells before layout). It is linked with its hierarchy (``OPENROAD_HIERARCHICAL``), so its synthesized netlist can be
-proved against the RTL unit by unit, which a proof of the whole block does
-not finish (see the verification plan, section Gate level and equivalence).
+(392,537 cells before layout on the RTL of commit 3223476). It is linked
+with its hierarchy (``OPENROAD_HIERARCHICAL``), so its synthesized netlist
+can be proved against the RTL unit by unit, which a proof of the whole block
+does not finish (see the verification plan, section Gate level and equivalence).
 
 A layout writes into ``build/pnr/<layout>/``:
 
