@@ -433,16 +433,18 @@ counted from the end of that preparation.
 
 ## Release status
 
-Release 1.0 of `stn_top` is declared. Since then its register file has taken the common APB
-access and table register cells, and the shared ingress the HDR merge's pairing controls, a pixel
-width parameter and a pad mark, unused in `stn_top`. The reconfiguration flush now also waits
-until the band and the proxy builder have counted the last fetched reference entry, which mends
-wrong blended frames and reads left outstanding after a flush that met that entry, and the
-temporal blend keeps a 12-bit alpha, so the accuracy target also holds for motion tables that end
-above zero. The sign-off call of `make pnr` above ran on that RTL: layout, routing, timing at
-both corners, port delays, the proof of the routed netlist against its synthesized netlist, the
-module-by-module proof of that netlist against the RTL, the gate-level test and the X-start check
-all pass, and its tests pass in `make test`.
+Release 1.0 of `stn_top` is declared. Its register file uses the common APB access and table
+register cells. It shares the ingress with the companion blocks at a pixel width of 12 bits and
+leaves the HDR merge's pairing controls and the pad mark unused. The reconfiguration flush waits
+until both frame contexts are closed, no reference row is being queried, read or unpacked, and
+the band and the proxy builder have counted the last fetched reference entry. The temporal blend
+works in 1/32 DN on a 12.4 filtered pixel, so the accuracy target holds for the motion tables of
+its tests, which end at 25 or at zero; a last knot of 100 or more can miss it (see Known issues).
+The sign-off call of `make pnr` above ran on the RTL of commit 3223476, which differs from the
+current RTL only in where the width of a beat of filtered pixels is declared. In that call the
+layout, routing, timing at both corners, port delays, the proof of the routed netlist against its
+synthesized netlist, the module-by-module proof of that netlist against the RTL, the gate-level
+test and the X-start check all passed. Its tests pass in `make test` on the current RTL.
 
 Release 1.0 of the demosaic `stn_dm_top` is declared. Its output stage, APB access and table
 registers have since become common cells, and the sign-off call of `make pnr-dm` above ran again
@@ -486,12 +488,13 @@ so it is not part of the release.
   per clock, because bursts stop at row ends. No target covers that case.
 - The accuracy target (max ≤ 2 DN against the floating-point model) is missed for motion tables
   whose last knot M[15] is large. Near the table's end the blend multiplies the spatial filter's
-  own fixed-point error by about M[15]/16 (design specification, Temporal blend). Over the 48
-  scenes of accuracy_target_motion_tail_scenes with the table running from 250 at knot 0 down to
-  M[15], the maximum was 2.267 DN for M[15] = 100 at MOTION_SHIFT 0 (1.659 DN at 1), 2.529 and
-  2.849 DN for M[15] = 180 at MOTION_SHIFT 0 and 1, and 3.663 and 4.052 DN for M[15] = 255, with
-  MAE 0.245 to 0.285 DN in every case. M[15] = 25 stays below 1 DN. These runs are probes of the
-  model, two of them repeated on the RTL with the same figures, and are not in the test list.
+  own fixed-point error by about M[15]/16 (design specification, Temporal blend). Probes of the
+  bit-exact model over the 48 scenes of accuracy_target_motion_tail_scenes, with the motion table
+  a linear ramp from 250 at knot 0 to M[15] and the rest of the case unchanged, gave a maximum of
+  2.006 DN for M[15] = 100 at MOTION_SHIFT 0 (1.803 DN at 1), 3.603 and 2.525 DN for M[15] = 180
+  at MOTION_SHIFT 0 and 1, and 4.788 and 3.858 DN for M[15] = 255, with MAE 0.245 to 0.284 DN in
+  every case. M[15] = 25 gives 0.845 and 1.197 DN. The probe reproduces the case's own figures at
+  M[15] = 25 and MOTION_SHIFT 1; it is not in the test list and has no make target.
 - The vectors of a block row that contains a flagged input row are searched on its zero-padded data.
   Rows inside the flag footprint are spatial-only; other rows of that block row blend with those
   vectors, limited by the motion table's fallback.
