@@ -187,9 +187,12 @@ snapshot, which is the GEOMETRY value of the checker's own register copy in
 the first cycle of the ingress's frame-start request (``ing_sof_req``,
 connected by the bind). A write that completes before that cycle is
 therefore in the snapshot, as the interface specifies (Frames). The frame is
-then dropped or gives one output frame of that shape. The netlist testbench
-binds the checker to the testbench, so the request is taken from the ingress
-instance by its hierarchical name.
+then dropped or gives one output frame of that shape. The tracker holds the
+assertions on the output frames' shape and on the frame-start requests
+(a_out_has_input, a_out_sof, a_out_eol, a_snapshot_placed,
+a_start_requested) for both blocks. The netlist testbench binds the checker
+to the testbench, so the request is taken from the ingress instance by its
+hierarchical name.
 
 The line delay is checked from the row times that tb_dm_top writes to
 row_times.txt, the edges of the first and last accepted beat of every input

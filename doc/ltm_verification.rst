@@ -74,7 +74,10 @@ snapshot, which is the GEOMETRY value of the checker's own register copy in
 the first cycle of the ingress's frame-start request (``ing_sof_req``,
 connected by the bind). A write that completes before that cycle is
 therefore in the snapshot, as the interface specifies (Frames). The frame is
-then dropped or gives one output frame of that shape.
+then dropped or gives one output frame of that shape. The tracker holds the
+assertions on the output frames' shape and on the frame-start requests
+(a_out_has_input, a_out_sof, a_out_eol, a_snapshot_placed,
+a_start_requested) for both blocks.
 
 Directed cases
 --------------

@@ -149,7 +149,6 @@ module stn_dm_top_chk #(
   localparam int BUFFER_BEATS = 16;
 
   logic        copy_now;
-  int          snapshots_left;
   int          buffered_beats;
   logic        walked_drop;
   logic        walked_discard;
@@ -159,11 +158,10 @@ module stn_dm_top_chk #(
   int          out_col;
   int          out_row_beats;
   int          out_height;
-  logic        head_valid;
-  int          head_row_beats;
 
   stn_in_frames_chk #(
       .PIXELS_PER_CLOCK(PIXELS_PER_CLOCK),
+      .BUFFER_BEATS    (BUFFER_BEATS),
       .MIN_WIDTH       (MIN_WIDTH),
       .MIN_HEIGHT      (MIN_HEIGHT),
       .MAX_WIDTH       (MAX_WIDTH),
@@ -176,10 +174,11 @@ module stn_dm_top_chk #(
       .in_user        (s_axis_tuser),
       .in_last        (s_axis_tlast),
       .out_beat       (out_beat),
+      .out_user       (m_axis_tuser),
+      .out_last       (m_axis_tlast),
       .ing_sof_req    (ing_sof_req),
       .geometry       (geometry),
       .copy_now       (copy_now),
-      .snapshots_left (snapshots_left),
       .buffered_beats (buffered_beats),
       .frames_ended   (),
       .frames_sent    (),
@@ -190,40 +189,11 @@ module stn_dm_top_chk #(
       .out_rows       (out_rows),
       .out_col        (out_col),
       .out_row_beats  (out_row_beats),
-      .out_height     (out_height),
-      .head_valid     (head_valid),
-      .head_row_beats (head_row_beats)
+      .out_height     (out_height)
   );
 
-  // A snapshot the checker could not place, or a frame start the block never requested, puts
-  // the two out of step, so both are caught here rather than as a wrong row length later
-  a_snapshot_placed : assert property (@(posedge clk) disable iff (!live)
-      copy_now |-> snapshots_left == 0)
-  else $error("frame-start request with %0d earlier snapshots still unplaced", snapshots_left);
-
-  a_start_requested : assert property (@(posedge clk) disable iff (!live)
-      buffered_beats <= BUFFER_BEATS)
-  else $error("%0d accepted beats wait behind a frame start that was never requested",
-              buffered_beats);
-
-  wire out_starts = !out_open;
-  wire out_known = !out_starts || head_valid;
-  wire [31:0] out_width_beats = out_starts ? head_row_beats : out_row_beats;
-  wire [31:0] out_col_now = out_starts ? 0 : out_col;
-
-  a_out_has_input : assert property (@(posedge clk) disable iff (!live)
-      out_beat && out_starts |-> head_valid)
-  else $error("output frame without a legal input frame");
-
-  a_out_sof : assert property (@(posedge clk) disable iff (!live)
-      out_beat |-> m_axis_tuser == !out_open)
-  else $error("m_axis_tuser %b, expected %b (row %0d, beat %0d of the frame)", m_axis_tuser,
-              !out_open, out_rows, out_col);
-
-  a_out_eol : assert property (@(posedge clk) disable iff (!live)
-      out_beat && out_known |-> m_axis_tlast == (out_col_now + 1 == out_width_beats))
-  else $error("m_axis_tlast %b at beat %0d of a row of %0d beats", m_axis_tlast, out_col_now,
-              out_width_beats);
+  // The tracker checks each output frame's shape (a_out_sof, a_out_eol, a_out_has_input) and
+  // the frame-start requests (a_snapshot_placed, a_start_requested).
 
   // COVERS
   c_input_stalled : cover property (@(posedge clk) live && s_axis_tvalid && !s_axis_tready);

@@ -1,6 +1,7 @@
 // Input frames of a block followed from its ports, and the shape of the output frame each must give.
 module stn_in_frames_chk #(
     parameter PIXELS_PER_CLOCK = 4,
+    parameter BUFFER_BEATS     = 16,  // the ingress's input buffer
     parameter MIN_WIDTH        = 16,
     parameter MIN_HEIGHT       = 8,
     parameter MAX_WIDTH        = 4096,
@@ -13,10 +14,11 @@ module stn_in_frames_chk #(
     input  logic        in_user,
     input  logic        in_last,
     input  logic        out_beat,
+    input  logic        out_user,
+    input  logic        out_last,
     input  logic        ing_sof_req,
     input  logic [31:0] geometry,
     output logic        copy_now,
-    output int          snapshots_left,
     output int          buffered_beats,
     output int          frames_ended,      // input frames whose last row is in, or cut by a frame start
     output int          frames_sent,
@@ -27,9 +29,7 @@ module stn_in_frames_chk #(
     output int          out_rows,
     output int          out_col,
     output int          out_row_beats,
-    output int          out_height,
-    output logic        head_valid,        // head of the expected frames
-    output int          head_row_beats
+    output int          out_height
 );
 
   localparam int P = PIXELS_PER_CLOCK;
@@ -64,6 +64,9 @@ module stn_in_frames_chk #(
   frame_t      expected[$];
   int          frames_taken;
   int          frames_dropped;
+  int          snapshots_left;
+  logic        head_valid;  // head of the expected frames
+  int          head_row_beats;
 
   assign copy_now = ing_sof_req && !request_q;
 
@@ -224,6 +227,36 @@ module stn_in_frames_chk #(
       if (expected.size() > 0) head_row_beats <= expected[0].row_beats;
     end
   end
+
+  // A snapshot the checker could not place, or a frame start the block never requested, puts
+  // the two out of step, so both are caught here rather than as a wrong row length later
+  a_snapshot_placed : assert property (@(posedge clk) disable iff (!live)
+      copy_now |-> snapshots_left == 0)
+  else $error("frame-start request with %0d earlier snapshots still unplaced", snapshots_left);
+
+  a_start_requested : assert property (@(posedge clk) disable iff (!live)
+      buffered_beats <= BUFFER_BEATS)
+  else $error("%0d accepted beats wait behind a frame start that was never requested",
+              buffered_beats);
+
+  wire out_starts = !out_open;
+  wire out_known = !out_starts || head_valid;
+  wire [31:0] out_width_beats = out_starts ? head_row_beats : out_row_beats;
+  wire [31:0] out_col_now = out_starts ? 0 : out_col;
+
+  a_out_has_input : assert property (@(posedge clk) disable iff (!live)
+      out_beat && out_starts |-> head_valid)
+  else $error("output frame without a legal input frame");
+
+  a_out_sof : assert property (@(posedge clk) disable iff (!live)
+      out_beat |-> out_user == !out_open)
+  else $error("m_axis_tuser %b, expected %b (row %0d, beat %0d of the frame)", out_user,
+              !out_open, out_rows, out_col);
+
+  a_out_eol : assert property (@(posedge clk) disable iff (!live)
+      out_beat && out_known |-> out_last == (out_col_now + 1 == out_width_beats))
+  else $error("m_axis_tlast %b at beat %0d of a row of %0d beats", out_last, out_col_now,
+              out_width_beats);
 
   initial begin
     frames_taken = 0;
